@@ -1,0 +1,541 @@
+..
+   ===========================================================================
+   interface.rst
+   Ports, registers, memory formats and decoding rules
+   ===========================================================================
+
+###########################
+Shumen-SCL Interface Manual
+###########################
+
+1. Description
+==============
+
+Shumen-SCL decodes 5G NR polar codes of PDCCH with CRC-aided successive-cancellation
+list decoding. Software places descriptors in rings in shared memory and writes a
+producer index over the AXI4-Lite slave. The block reads descriptors, candidate
+tables and LLRs over its AXI4 master, decodes, writes hit records and completion
+records back to memory, and raises one level interrupt.
+
+Two builds are made from one configuration parameter (``CFG``). Both accept the
+same descriptors and give the same results. They differ in throughput only.
+
+The builds are listed in the table below.
+
+============================= ============= =============
+Parameter                     Large build   Small build
+============================= ============= =============
+Decode engines                2             1
+f/g elements per path         32            8
+Paths per engine              8             8
+List size per job             1, 2, 4, 8    1, 2, 4, 8
+Decode N                      32 to 512     32 to 512
+E                             1 to 8,192    1 to 8,192
+============================= ============= =============
+
+The PBCH and UCI encode rings and the ring abort are not implemented in this
+release. Section 5.6 gives their behaviour.
+
+2. Ports
+========
+
+2.1 Signals
+-----------
+
+All ports are synchronous to ``clk``. The AXI ports are packed request and
+response structs whose types are parameters of ``shm_top``. The defaults are
+defined in ``shm_pkg``.
+
+The top-level ports are listed in the table below.
+
+============== ========= ======================= ======================================
+Port           Direction Type                    Description
+============== ========= ======================= ======================================
+clk            in        logic                   Clock, 400 MHz
+rst_ni         in        logic                   Reset, active low, asynchronous assert
+axi_req_o      out       axi_req_t               AXI4 master request (AW, W, AR, B/R ready)
+axi_rsp_i      in        axi_rsp_t               AXI4 master response
+lite_req_i     in        lite_req_t              AXI4-Lite slave request
+lite_rsp_o     out       lite_rsp_t              AXI4-Lite slave response
+irq_o          out       logic                   Interrupt, active high, level
+============== ========= ======================= ======================================
+
+The parameters are listed in the table below.
+
+============== ================================ ======================================
+Parameter      Default                          Description
+============== ================================ ======================================
+CFG            SHM_CFG_LARGE                    Build configuration (SHM_CFG_SMALL)
+axi_req_t      shm_axi_req_t                    AXI4 request struct
+axi_rsp_t      shm_axi_rsp_t                    AXI4 response struct
+lite_req_t     shm_lite_req_t                   AXI4-Lite request struct
+lite_rsp_t     shm_lite_rsp_t                   AXI4-Lite response struct
+============== ================================ ======================================
+
+2.2 AXI4 master
+---------------
+
+The master has 32-bit addresses, 128-bit data and 4-bit IDs. It issues INCR bursts
+of at most 16 beats of 16 bytes (AxSIZE = 4). No burst crosses a 4 KB boundary.
+AxCACHE is 0011, AxPROT is 000, AxLOCK and AxQOS are 0. Partial beats are written
+with byte strobes. At most eight read bursts and eight write bursts are outstanding.
+W beats are sent in AW order.
+
+Each client has its own ID, so responses of one client return in order. Responses
+of different IDs may return in any order. The IDs are listed in the table below.
+
+== ============================== == ==============================
+ID Read client                    ID Write client
+== ============================== == ==============================
+0  Descriptors                    0  Hit records
+1  Candidate tables               1  PBCH results (unused)
+2  LLRs                           2  Coded bits (unused)
+3  Encode payloads (unused)       3  Completion records
+== ============================== == ==============================
+
+R data is always accepted (RREADY is high whenever a read is outstanding), because
+a client issues a read only when it can take all of its data.
+
+An SLVERR or DECERR response on any beat of a read or write fails the request it
+belongs to. Section 5.5 gives the effect on the job.
+
+2.3 AXI4-Lite slave
+-------------------
+
+The slave has 32-bit addresses and data and decodes the low 12 bits. A write may
+present AW and W in either order or in the same cycle. The slave holds whichever
+arrives first and completes the write when both are present. It accepts one write
+and one read at a time. Byte strobes are honoured. An access to an unmapped
+address completes with SLVERR, and a read of it returns zero.
+
+2.4 Reset
+---------
+
+The block has one reset domain. ``rst_ni`` is asserted asynchronously and must be
+deasserted synchronously to ``clk``. It must be asserted together with the reset of
+the AXI interconnect and of the register bus master, because a burst cut off by a
+reset is never resumed or completed. While ``rst_ni`` is low every AXI valid and
+ready output is low and every register holds its reset value. The first access in
+the cycle after ``rst_ni`` rises is accepted.
+
+3. Registers
+============
+
+3.1 Map
+-------
+
+The registers are 32 bits wide. Reserved bits read zero. Indices (PROD, CONS) are
+free-running 16-bit counters, and the entry used is the index modulo the ring size.
+
+The global registers are listed in the table below.
+
+====== ============= ====== =========== ==================================================
+Offset Name          Access Reset       Fields
+====== ============= ====== =========== ==================================================
+0x000  ID            RO     0x53484D53  Block identifier
+0x004  BUILD         RO     see text    [3:0] engines, [15:8] f/g elements per path,
+                                        [19:16] paths per engine
+0x008  CTRL          RW     0x0         [0] EN, fetch descriptors
+0x00C  STATUS        RO     0x1         [0] IDLE, no job open and no AXI transfer outstanding
+0x010  IRQ_STATUS    W1C    0x0         [0] CPL, [1] ERR
+0x014  IRQ_ENABLE    RW     0x0         [0] CPL, [1] ERR
+0x018  COAL_COUNT    RW     0x1         [15:0] completions per interrupt (0 acts as 1)
+0x01C  COAL_TIMER    RW     0x0         [23:0] cycles after the oldest unsignalled
+                                        completion (0 disables the timer)
+0x020  ERR_STATUS    W1C    0x0         [0] CPL_WR, completion write failed;
+                                        [7:4] DESC, descriptor read failed on ring 3 to 0
+0x024  ERR_ADDR      RO     0x0         Address of the failed completion record write
+====== ============= ====== =========== ==================================================
+
+Ring r (0 search sets, 1 PBCH, 2 UCI encode, 3 maintenance) has the registers below
+at 0x100 + 0x20 r.
+
+====== ============= ====== =========== ==================================================
+Offset Name          Access Reset       Fields
+====== ============= ====== =========== ==================================================
++0x00  RING_BASE     RW     0x0         [31:6] base address, 64-byte aligned
++0x04  RING_SIZE     RW     0x1         [3:0] log2 of the number of entries, 1 to 15
++0x08  RING_PROD     RW     0x0         [15:0] producer index (doorbell)
++0x0C  RING_CONS     RO     0x0         [15:0] consumer index
++0x10  RING_CTRL     RW     0x0         [0] EN, [5:4] PRIO, [8] ABORT (reads 0)
++0x14  RING_STAT     W1C    0x0         [0] STOPPED, writing 1 restarts the ring
+====== ============= ====== =========== ==================================================
+
+The completion ring has the registers below.
+
+====== ============= ====== =========== ==================================================
+Offset Name          Access Reset       Fields
+====== ============= ====== =========== ==================================================
+0x200  CPL_BASE      RW     0x0         [31:4] base address, 16-byte aligned
+0x204  CPL_SIZE      RW     0x1         [3:0] log2 of the number of entries, 1 to 15
+0x208  CPL_PROD      RO     0x0         [15:0] producer index
+0x20C  CPL_CONS      RW     0x0         [15:0] consumer index
+0x210  CPL_CTRL      RW     0x0         [0] EN
+0x214  CPL_STAT      W1C    0x0         [0] STOPPED, writing 1 restarts the ring
+====== ============= ====== =========== ==================================================
+
+Engine e has the read-only counters below at 0x300 + 0x10 e. They count from
+reset and wrap at 2^32.
+
+====== ============= ====== =========== ==================================================
+Offset Name          Access Reset       Fields
+====== ============= ====== =========== ==================================================
++0x00  ENG_BUSY      RO     0x0         Cycles with a job in decode
++0x04  ENG_JOBS      RO     0x0         Decode jobs finished
++0x08  ENG_EARLY     RO     0x0         Decode jobs ended by early exit
+====== ============= ====== =========== ==================================================
+
+BUILD reads 0x0008_2002 in the large build and 0x0008_0801 in the small build.
+RING_BASE, RING_SIZE, CPL_BASE and CPL_SIZE ignore writes while their ring is
+enabled. A RING_SIZE or CPL_SIZE write of 0 is taken as 1. RING_PROD may be
+written at any time. Between CONS and PROD there must never be more descriptors
+than the ring holds.
+
+3.2 Same-cycle outcomes
+-----------------------
+
+Requests that meet on one register or resource have the outcomes below.
+
+=============================================== ==================================================
+Meeting                                         Outcome
+=============================================== ==================================================
+RING_PROD write and a descriptor fetch decision The fetch logic sees the new index from the next
+                                                cycle. Software cannot observe the order.
+IRQ_STATUS or ERR_STATUS write-one-to-clear and The bit stays set. The event is not lost.
+a hardware set of the same bit
+RING_STAT or CPL_STAT restart and a new error   The ring stays stopped.
+in the same cycle
+CPL_CONS write and a completion ring full check The check sees the new index from the next cycle.
+Read and write of one register, both accepted   The read returns the value before the write.
+in one cycle
+Counter read and increment in one cycle         The read returns the value before the increment.
+AW before W, W before AW, both together         The same write. B follows the later of the two.
+CTRL.EN or RING_CTRL.EN cleared with a fetch    The fetch completes and its descriptor is
+in flight                                       processed. No further fetch starts.
+=============================================== ==================================================
+
+4. Memory formats
+=================
+
+All multi-byte fields are little endian. Word w of a record is bytes 4w to 4w + 3.
+Reserved fields are written as zero by the block and ignored when read.
+
+4.1 Descriptor
+--------------
+
+A descriptor is 64 bytes. Word 0 bits [7:0] hold its type and word 1 holds a
+32-bit cookie that is copied into the completion record. The types are listed in
+the table below.
+
+====== ============= =============================================
+Type   Name          Ring
+====== ============= =============================================
+0x01   SEARCH        0
+0x02   PBCH          1
+0x03   UCI           2
+0x10   NOP           any
+0x11   FENCE         3
+====== ============= =============================================
+
+A descriptor whose type is unknown or does not belong to its ring completes with
+PARAM_ERR.
+
+The search-set descriptor (type 0x01) is laid out as in the table below.
+
+====== ======== ==============================================================
+Word   Bits     Field
+====== ======== ==============================================================
+0      [7:0]    Type, 0x01
+1      [31:0]   Cookie
+2      [31:0]   Candidate table address, 16-byte aligned
+3      [7:0]    Candidate count, 1 to 64
+3      [9:8]    List size code: 0, 1, 2, 3 for lists of 1, 2, 4, 8
+3      [12]     EE_DIS, disable early exit
+3      [31:16]  Metric limit, 0 disables the limit
+4      [31:0]   Hit buffer address, 16-byte aligned
+5      [15:0]   Hit buffer capacity in records
+6      [31:0]   DCI sizes A0 to A3 in bytes 0 to 3, each 1 to 140, 0 if unused
+7      [3:0]    RNTI enable, bit t enables RNTI t
+8      [31:0]   RNTI 0 in [15:0], RNTI 1 in [31:16]
+9      [31:0]   RNTI 2 in [15:0], RNTI 3 in [31:16]
+====== ======== ==============================================================
+
+A search-set descriptor completes with PARAM_ERR, and nothing is read or decoded,
+when the candidate count is 0 or above 64, an address is not 16-byte aligned, no
+size is used, a size is above 140, or no RNTI is enabled.
+
+NOP (0x10) and FENCE (0x11) carry only the type and the cookie.
+
+4.2 Candidate entry
+-------------------
+
+The candidate table holds 16-byte entries, laid out as in the table below.
+
+====== ======== ==============================================================
+Word   Bits     Field
+====== ======== ==============================================================
+0      [31:0]   LLR address, any byte alignment
+1      [13:0]   E, the number of LLRs
+1      [19:16]  Size mask, bit s tries size s
+====== ======== ==============================================================
+
+The LLRs are E consecutive bytes. The value of each is the two's complement
+number in bits [5:0], bits [7:6] are ignored, and -32 is read as -31. A positive
+LLR favours bit 0.
+
+4.3 Hit record
+--------------
+
+A hit record is 32 bytes, laid out as in the table below. Record h of a set is
+written at the hit buffer address plus 32 h.
+
+====== ======== ==============================================================
+Word   Bits     Field
+====== ======== ==============================================================
+0      [7:0]    Candidate index
+0      [9:8]    Size index
+0      [11:10]  RNTI index
+0      [31:16]  RNTI value
+1      [15:0]   Path metric of the decoded path
+1      [23:16]  A
+2 to 6          Payload: bit a_i of the DCI at byte 8 + i / 8, bit i mod 8
+7               Reserved
+====== ======== ==============================================================
+
+Payload bits at and above A are zero.
+
+4.4 Completion record
+---------------------
+
+A completion record is 16 bytes, written in one beat at CPL_BASE + 16 (CPL_PROD
+modulo the ring size), laid out as in the table below.
+
+====== ======== ==============================================================
+Word   Bits     Field
+====== ======== ==============================================================
+0      [31:0]   Cookie, 0 when COOKIE_VALID is 0
+1      [15:0]   Descriptor index (the ring index at which it was read)
+1      [17:16]  Ring
+1      [30]     COOKIE_VALID, the descriptor was read without error
+1      [31]     Phase, 1 on the first pass through the ring, inverted on every wrap
+2      [7:0]    Status
+2      [31:16]  Result count, hit records written by a search set
+3      [15:0]   Skipped count of a search set
+3      [23:16]  Failing candidate index, 0xFF when none
+====== ======== ==============================================================
+
+The status codes are listed in the table below.
+
+====== ============= ================================================================
+Code   Name          Meaning
+====== ============= ================================================================
+0x00   OK            Completed
+0x01   OVERFLOW      More hits than the hit buffer holds, the excess was dropped
+0x10   PARAM_ERR     A descriptor field is out of range, nothing was done
+0x11   DESC_ERR      The descriptor read failed, the ring is stopped
+0x12   READ_ERR      A candidate table or LLR read failed
+0x13   WRITE_ERR     A hit record write failed
+0x14   ABORTED       The ring was aborted (not produced by this release)
+0x15   UNSUPPORTED   The descriptor type is not implemented in this release
+====== ============= ================================================================
+
+5. Operation
+============
+
+5.1 Rings and fetch
+-------------------
+
+A ring is active when CTRL.EN and its RING_CTRL.EN are set and RING_STAT.STOPPED
+is clear. The block reads the descriptor at RING_CONS of an active ring when
+RING_PROD differs from RING_CONS and the ring has room in the job tracker, and
+then increments RING_CONS. Up to two descriptors per ring are read ahead of
+their jobs starting. Among the rings with a descriptor to read, the highest
+PRIO is served first, and rings of equal PRIO are served round robin.
+
+Every descriptor that is read becomes exactly one job. The jobs of one ring
+complete in ring order. The jobs of different rings complete in any order.
+
+A NOP completes with OK. A FENCE records RING_PROD of rings 0 to 2 when it is
+read, and completes once each of those rings has written the completion records
+of every descriptor below its recorded index. A FENCE therefore waits for
+descriptors that were posted before it but not yet read, also on a disabled or
+stopped ring.
+
+5.2 Completion ring
+-------------------
+
+A job completes by writing its completion record. The record of a search set is
+written only after every hit record of the set has its write response. CPL_PROD
+is incremented after the record's own write response. When CPL_PROD minus
+CPL_CONS equals the ring size, or the completion ring is disabled or stopped,
+completions wait and the block stalls behind them with nothing lost.
+
+A completion record write that ends in SLVERR or DECERR sets CPL_STAT.STOPPED,
+ERR_STATUS.CPL_WR and IRQ_STATUS.ERR, and ERR_ADDR records its address. The
+record is written again after software restarts the ring.
+
+5.3 Interrupt
+-------------
+
+``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE bit by bit. IRQ_STATUS.CPL is set
+when the number of completions written since it was last set reaches COAL_COUNT,
+or when COAL_TIMER cycles have passed since the oldest of those completions.
+Setting CPL restarts both the count and the timer. IRQ_STATUS.ERR is set at once
+by a descriptor read error or a completion write error.
+
+5.4 Search sets
+---------------
+
+A search set is expanded in candidate order and, within a candidate, in size
+order into decode jobs, one for each size that is used by the set and set in the
+candidate's size mask. Every job tries the set's enabled RNTIs together.
+
+For a size with payload A the padded size is A' = max(A, 12) and K = A' + 24. A
+job is not decoded, and counts as skipped, when K is above E or E is 0 or above
+8,192. A job whose LLR address, E and A equal those of an earlier job of the same
+set is a duplicate. It is neither decoded nor counted, and its result is the
+earlier job's, so a hit is reported once, at the earlier job.
+
+Hit records are written in expansion order. When a set has more hits than its
+capacity, the first hits fill the buffer, the rest are dropped, and the set
+completes with OVERFLOW. The result count is the number of hit records written.
+
+5.5 Errors
+----------
+
+The outcomes of errors are listed in the table below.
+
+=============================== ========================================================
+Event                           Outcome
+=============================== ========================================================
+Descriptor field out of range   PARAM_ERR, nothing is read or decoded
+Descriptor read error           DESC_ERR with COOKIE_VALID 0, ERR_STATUS.DESC and
+                                IRQ_STATUS.ERR set, RING_STAT.STOPPED set. Descriptors
+                                of that ring already being read are discarded and
+                                RING_CONS is set to the failed index plus 1
+Candidate table read error      READ_ERR, result count 0, skipped count 0, failing
+                                index 0xFF
+LLR read error                  See below
+Hit record write error          WRITE_ERR once the set's jobs are done
+Completion record write error   Section 5.2
+=============================== ========================================================
+
+An LLR read error takes effect when the failing job is reached in expansion order.
+Every hit of an earlier job is written, the results of that job and of every later
+job are discarded, and the set completes with READ_ERR, the number of hits
+written, the skipped count of the jobs before it, and its candidate index as the
+failing index. The record therefore does not depend on engine or bus timing.
+
+When several conditions apply to a set, the status is READ_ERR before WRITE_ERR
+before OVERFLOW.
+
+5.6 Functions not in this release
+---------------------------------
+
+PBCH and UCI descriptors complete with UNSUPPORTED and COOKIE_VALID 1. Writing
+RING_CTRL.ABORT has no effect.
+
+6. Decoding
+===========
+
+This section gives the rules that the engines follow. A decoder that follows them
+gives the same hit records, bit for bit.
+
+6.1 Code construction
+---------------------
+
+N and the rate-matching mode follow 38.212 clause 5.3.1 with n_max = 9 and
+clause 5.4.1.1. Let n1 be ceil(log2 E) - 1 when E <= (9/8) 2^(ceil(log2 E) - 1)
+and K/E < 9/16, and ceil(log2 E) otherwise, and n2 = ceil(log2 (8K)). Then
+n = max(min(n1, n2, 9), 5) and N = 2^n. The mode is repetition when E >= N,
+puncturing when E < N and 16K <= 7E, and shortening otherwise.
+
+The frozen set is that of 38.212 clause 5.3.1.2 with n_PC = 0: the pre-frozen
+positions of clause 5.4.1.1 (the punctured or shortened positions and, for
+puncturing, the extra low-index positions), then the K most reliable remaining
+positions of the reliability sequence Q_0^(N-1) as information positions. The
+input bits c are interleaved by the input-bit interleaver of clause 5.3.1.1 with
+I_IL = 1, c'_k = c_Pi(k), and c'_k is carried by the k-th information position in
+increasing index order.
+
+The bits c are the padded payload a' (a_0 to a_(A-1), then A' - A zeros) followed by
+the 24 parity bits p_0 to p_23 of CRC24C computed over 24 ones followed by a', with
+p_(8+j) inverted where bit 15 - j of the RNTI is 1 (the RNTI most significant bit
+first), for j from 0 to 15. The padding bits are known zeros.
+
+6.2 Rate recovery
+-----------------
+
+The E input LLRs l_0 to l_(E-1) fill an N-entry buffer w in the order of the
+circular buffer of 38.212 clause 5.4.1.2:
+
+* repetition: w_m is the sum of the l_e with e mod N = m, added in increasing e,
+  starting from 0 and saturated to [-127, 127] after every addition;
+* puncturing: w_m = 0 for m < N - E and w_(N-E+e) = l_e;
+* shortening: w_e = l_e for e < E and w_m = 127 for m >= E.
+
+The channel LLR of code bit J(m) is w_m, where J is the sub-block interleaver
+pattern of clause 5.4.1.1.
+
+6.3 Successive cancellation
+---------------------------
+
+The code bits are x = u G_N with G_N the n-th Kronecker power of F = [[1, 0], [1, 1]]
+and no bit reversal. A node of 2M LLRs a_0 to a_(2M-1) passes
+f(a_i, a_(i+M)) for i < M to its left child, then, with the left child's partial
+sums s_i, g(a_i, a_(i+M), s_i) to its right child, and returns the partial sums
+(s_i XOR t_i, t_i), where t is the right child's. A leaf decides one bit u_i.
+
+All LLRs are 8-bit two's complement values in [-127, 127]:
+
+* f(a, b) = sign(a) sign(b) min(|a|, |b|), where the sign of 0 is positive;
+* g(a, b, 0) = sat(b + a) and g(a, b, 1) = sat(b - a), saturated to [-127, 127].
+
+The hard decision of a leaf LLR l is 1 when l < 0 and 0 otherwise. The penalty of
+bit value v is |l| when v differs from the hard decision and 0 otherwise.
+
+6.4 List decoding
+-----------------
+
+A job decodes with a list of L = 1, 2, 4 or 8 paths. Path slots are numbered 0 to
+L - 1. Decoding starts with one live path in slot 0 with metric 0, an empty CRC
+accumulator and the RNTI mask equal to the enabled RNTIs.
+
+A frozen or known-zero bit is 0 on every live path, and its penalty is added to
+the path's metric.
+
+At an information bit, each live path p gives two candidates (p, 0) and (p, 1)
+with metric M_p plus the penalty of the bit value. The candidates are ranked by
+metric, then by parent slot, then by bit value, all ascending, and the first
+min(L, 2 x live paths) of them survive. The survivor of rank r becomes the path
+in slot r, with its parent's history, metric and mask and its own bit. At L = 1
+this is the SC decision function with ties to zero.
+
+A path's metric is the sum of its penalties. It cannot exceed 512 x 127 =
+65,024, so the 16-bit metric of the hit record is exact.
+
+6.5 CRC check
+-------------
+
+Each path keeps the CRC parity of the payload bits it has decided so far and an
+RNTI mask. When the bit at an information position is parity bit p_r, each
+candidate's mask is its parent's mask less every RNTI whose expected value of p_r
+differs from the candidate's bit. The expected value is the parity of the path's
+payload bits, of the 24 leading ones and, for r of 8 and above, of the RNTI.
+
+A candidate whose mask is empty has failed. Failed candidates are ranked like any
+other, and a path descended from a failed path stays failed. Two RNTIs that
+disagree on a bit therefore continue on different children.
+
+6.6 Early exit and selection
+----------------------------
+
+Unless EE_DIS is set, decoding stops early, with no hit, after an information
+bit at which every surviving path has failed, or at which the metric limit is
+non-zero and the smallest surviving metric is above it. Early exit changes only
+the decode time and the ENG_EARLY counter, never a result.
+
+After the last bit the unfailed path with the smallest metric is selected, the
+lowest slot on a tie. The job is a hit when such a path exists and, for a non-zero
+limit, its metric is at or below the limit. The hit reports the lowest RNTI index
+in the path's mask and the payload bits a_0 to a_(A-1).

@@ -539,3 +539,19 @@ After the last bit the unfailed path with the smallest metric is selected, the
 lowest slot on a tie. The job is a hit when such a path exists and, for a non-zero
 limit, its metric is at or below the limit. The hit reports the lowest RNTI index
 in the path's mask and the payload bits a_0 to a_(A-1).
+
+7. Encode path
+==============
+
+The UCI encoder is not in this release. This section fixes the rules that it
+must follow.
+
+Coded bits are written packed, bit e of the output at bit e mod 8 of byte e / 8.
+The coded bits of two segments are concatenated in segment order.
+
+The triangular channel interleaver of 38.212 clause 5.4.1.3 must hold every coded
+bit of an unsegmented block up to E = 8,192, whose triangle has T = 127 rows. Its
+store is 32 one-bit banks of 512 bits, with bit (row, column) in bank
+(row + column) mod 32 at address 4 row + floor(column / 32). A bank of 256 bits
+would not do, because bank (row + column) mod 32 receives whole diagonals, and at
+T = 127 bank 30 receives 31 + 63 + 95 + 127 = 316 bits.

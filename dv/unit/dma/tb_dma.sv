@@ -1,0 +1,626 @@
+// =============================================================================
+// tb_dma.sv
+// Unit testbench of the AXI4 master
+// =============================================================================
+
+module tb_dma #(
+    parameter int BUILD = 0
+);
+
+  import shm_pkg::*;
+  import tb_dma_pkg::*;
+
+  localparam shm_cfg_t CFG = (BUILD == 0) ? SHM_CFG_LARGE : SHM_CFG_SMALL;
+  localparam int unsigned RdClients = SHM_RD_CLIENTS;
+  localparam int unsigned WrClients = SHM_WR_CLIENTS;
+  localparam longint Watchdog = 400000;
+
+  typedef struct {
+    logic [31:0] addr;
+    int unsigned len;
+    logic [7:0]  tag;
+    int unsigned first_bad;
+  } rd_item_t;
+
+  typedef struct {
+    logic [31:0] addr;
+    int unsigned len;
+    logic [7:0]  tag;
+    bit          err;
+  } wr_item_t;
+
+  // ===========================================================================
+  // Clock, reset and watchdog
+  // ===========================================================================
+
+  logic   clk;
+  logic   rst_ni;
+  longint cycle;
+  string  phase;
+
+  initial begin
+    clk = 1'b0;
+    forever #1ns clk = ~clk;
+  end
+
+  initial cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("FAIL watchdog after %0d cycles in phase %s", cycle, phase);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  shm_axi_req_t    axi_req;
+  shm_axi_rsp_t    axi_rsp;
+
+  logic            rd_req_valid[RdClients];
+  logic            rd_req_ready[RdClients];
+  shm_dma_rd_req_t rd_req      [RdClients];
+  logic            rd_rsp_valid[RdClients];
+  shm_dma_rd_rsp_t rd_rsp      [RdClients];
+
+  logic            wr_req_valid[WrClients];
+  logic            wr_req_ready[WrClients];
+  shm_dma_wr_req_t wr_req      [WrClients];
+  logic            wr_dat_valid[WrClients];
+  logic            wr_dat_ready[WrClients];
+  shm_dma_wr_dat_t wr_dat      [WrClients];
+  logic            wr_rsp_valid[WrClients];
+  shm_dma_wr_rsp_t wr_rsp      [WrClients];
+
+  shm_dma #(
+      .CFG      (CFG),
+      .axi_req_t(shm_axi_req_t),
+      .axi_rsp_t(shm_axi_rsp_t)
+  ) u_dma (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .axi_req_o     (axi_req),
+      .axi_rsp_i     (axi_rsp),
+      .rd_req_valid_i(rd_req_valid),
+      .rd_req_ready_o(rd_req_ready),
+      .rd_req_i      (rd_req),
+      .rd_rsp_valid_o(rd_rsp_valid),
+      .rd_rsp_o      (rd_rsp),
+      .wr_req_valid_i(wr_req_valid),
+      .wr_req_ready_o(wr_req_ready),
+      .wr_req_i      (wr_req),
+      .wr_dat_valid_i(wr_dat_valid),
+      .wr_dat_ready_o(wr_dat_ready),
+      .wr_dat_i      (wr_dat),
+      .wr_rsp_valid_o(wr_rsp_valid),
+      .wr_rsp_o      (wr_rsp)
+  );
+
+  // ===========================================================================
+  // Memory model
+  // ===========================================================================
+
+  int unsigned ready_pct;
+  int unsigned valid_pct;
+  int unsigned latency_max;
+  int unsigned gap_pct;
+  logic        aw_wait_w;
+  int unsigned mem_errors;
+  int unsigned reads_open_max;
+  int unsigned reads_open;
+  int unsigned writes_open;
+  int unsigned w_early;
+
+  tb_dma_axi_mem #(
+      .READ_BURSTS (CFG.read_bursts),
+      .WRITE_BURSTS(8)
+  ) u_mem (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .ready_pct_i     (ready_pct),
+      .valid_pct_i     (valid_pct),
+      .latency_max_i   (latency_max),
+      .aw_wait_w_i     (aw_wait_w),
+      .axi_req_i       (axi_req),
+      .axi_rsp_o       (axi_rsp),
+      .errors_o        (mem_errors),
+      .reads_open_max_o(reads_open_max),
+      .reads_open_o    (reads_open),
+      .writes_open_o   (writes_open),
+      .w_early_o       (w_early)
+  );
+
+  // ===========================================================================
+  // Scoreboard state
+  // ===========================================================================
+
+  int unsigned            errors;
+  rd_item_t               rd_gen       [RdClients] [        $];
+  rd_item_t               rd_open      [RdClients] [        $];
+  bit                     rd_shown     [RdClients];
+  rd_item_t               rd_cur       [RdClients];
+  int unsigned            rd_beat      [RdClients];
+  int unsigned            rd_done      [RdClients];
+  int unsigned            rd_err_beats;
+
+  wr_item_t               wr_gen       [WrClients] [        $];
+  wr_item_t               wr_open      [WrClients] [        $];
+  bit                     wr_shown     [WrClients];
+  wr_item_t               wr_cur       [WrClients];
+  shm_dma_wr_dat_t        wr_beats     [WrClients] [        $];
+  int unsigned            wr_done      [WrClients];
+  int unsigned            wr_err_rsps;
+
+  logic            [31:0] wr_next      [        2] [WrClients];
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("ERROR %0t [%s]: %s", $time, phase, msg);
+  endtask
+
+  function automatic bit chance(input int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  // ===========================================================================
+  // Request generation
+  // ===========================================================================
+
+  function automatic int unsigned rand_len();
+    int unsigned pick;
+    pick = $urandom % 100;
+    if (pick < 40) return $urandom_range(64, 1);
+    if (pick < 75) return $urandom_range(400, 65);
+    if (pick < 95) return $urandom_range(2048, 401);
+    return $urandom_range(9000, 2049);
+  endfunction
+
+  function automatic void add_read(input int unsigned c, input logic [31:0] addr,
+                                   input int unsigned len);
+    rd_item_t item;
+    item.addr      = addr;
+    item.len       = len;
+    item.tag       = 8'($urandom);
+    item.first_bad = len;
+    for (int unsigned i = 0; i < len; i++) begin
+      if (rd_resp(addr + i) != 2'b00) begin
+        item.first_bad = i;
+        break;
+      end
+      // the rest of a clean beat is clean too
+      if (((addr + i) & 32'hf) != 32'hf && i + 1 < len) begin
+        i = i + (15 - ((addr + i) & 32'hf));
+      end
+    end
+    rd_gen[c].push_back(item);
+  endfunction
+
+  function automatic logic [31:0] rand_read_addr(input bit with_errors);
+    logic [31:0] base;
+    logic [31:0] addr;
+    base = (with_errors && chance(50)) ? RD_ERR_BASE : RD_CLEAN_BASE;
+    addr = base + ($urandom % (RD_SPAN - 32'h1_0000));
+    // one request in four starts just below a 4 KB boundary
+    if (chance(25)) addr = {addr[31:12], 12'hfff} - 32'($urandom_range(40, 0));
+    return addr;
+  endfunction
+
+  function automatic void add_write(input int unsigned c, input bit to_err, input int unsigned len,
+                                    input int unsigned skip);
+    wr_item_t        item;
+    logic     [31:0] addr;
+    string           what;
+    addr = wr_next[to_err][c] + 32'(skip);
+    item.addr = addr;
+    item.len = len;
+    item.tag = 8'($urandom);
+    item.err = 1'b0;
+    for (int unsigned i = 0; i < len; i++) begin
+      wr_expect[addr+i] = 8'($urandom);
+      if (wr_resp(addr + i) != 2'b00) item.err = 1'b1;
+    end
+    wr_next[to_err][c] = addr + len;
+    wr_gen[c].push_back(item);
+  endfunction
+
+  function automatic void add_random_write(input int unsigned c, input bit with_errors);
+    bit                 to_err;
+    int unsigned        skip;
+    logic        [31:0] next;
+    to_err = with_errors && chance(50);
+    skip   = $urandom_range(40, 1);
+    next   = wr_next[to_err][c];
+    if (chance(25)) skip = 32'h1000 - 32'(next[11:0]) - $urandom_range(40, 0) + 1;
+    add_write(c, to_err, rand_len(), skip);
+  endfunction
+
+  // packed data beats of one write request, random bytes past its end
+  function automatic void queue_beats(input int unsigned c, input wr_item_t item);
+    int unsigned beats;
+    beats = (item.len + 15) / 16;
+    for (int unsigned k = 0; k < beats; k++) begin
+      shm_dma_wr_dat_t beat;
+      beat.last = (k == beats - 1);
+      for (int unsigned b = 0; b < 16; b++) begin
+        beat.data[8*b+:8] = (16 * k + b < item.len) ? wr_expect[item.addr+16*k+b] : 8'($urandom);
+      end
+      wr_beats[c].push_back(beat);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Read clients
+  // ===========================================================================
+
+  function automatic string name(input logic [31:0] addr, input int unsigned len);
+    return $sformatf("%h+%0d", addr, len);
+  endfunction
+
+  // one response beat against the open request at the head of the client
+  task automatic check_read_beat(input int c);
+    rd_item_t              item;
+    shm_dma_rd_rsp_t       rsp;
+    int unsigned           k;
+    int unsigned           beats;
+    bit                    want_err;
+    logic            [7:0] want;
+    string                 what;
+
+    item     = rd_open[c][0];
+    rsp      = rd_rsp[c];
+    k        = rd_beat[c];
+    beats    = (item.len + 15) / 16;
+    want_err = item.first_bad < item.len && 16 * k + 15 >= item.first_bad;
+
+    for (int unsigned b = 0; b < 16 && 16 * k + b < item.len; b++) begin
+      want = rd_byte(item.addr + 16 * k + b);
+      if (rsp.data[8*b+:8] != want) begin
+        what = name(item.addr, item.len);
+        fail($sformatf("read %0d %s beat %0d byte %0d is %h", c, what, k, b, rsp.data[8*b+:8]));
+        break;
+      end
+    end
+    if (rsp.tag != item.tag) begin
+      fail($sformatf("read %0d tag %h, not %h", c, rsp.tag, item.tag));
+    end
+    if (rsp.last != (k == beats - 1)) begin
+      fail($sformatf("read %0d %s last on beat %0d of %0d", c, name(item.addr, item.len), k, beats
+           ));
+    end
+    if (rsp.err != want_err) begin
+      what = $sformatf("%s first bad byte %0d", name(item.addr, item.len), item.first_bad);
+      fail($sformatf("read %0d %s err %0d on beat %0d", c, what, rsp.err, k));
+    end
+    if (rsp.err) rd_err_beats++;
+
+    if (k == beats - 1) begin
+      void'(rd_open[c].pop_front());
+      rd_beat[c] = 0;
+      rd_done[c]++;
+    end else begin
+      rd_beat[c] = k + 1;
+    end
+  endtask
+
+  task automatic check_write_rsp(input int c);
+    wr_item_t        item;
+    logic     [31:0] addr;
+    string           what;
+
+    item = wr_open[c].pop_front();
+    if (wr_rsp[c].tag != item.tag) begin
+      fail($sformatf("write %0d tag %h, not %h", c, wr_rsp[c].tag, item.tag));
+    end
+    if (wr_rsp[c].err != item.err) begin
+      what = name(item.addr, item.len);
+      fail($sformatf("write %0d %s err %0d, not %0d", c, what, wr_rsp[c].err, item.err));
+    end
+    if (wr_rsp[c].err) wr_err_rsps++;
+
+    // a failed request may leave some of its pages unwritten
+    if (!item.err) begin
+      for (int unsigned i = 0; i < item.len; i++) begin
+        addr = item.addr + i;
+        if (!wr_mem.exists(addr) || wr_mem[addr] != wr_expect[addr]) begin
+          fail($sformatf("write %0d %s byte %0d not written", c, name(item.addr, item.len), i));
+          break;
+        end
+      end
+    end
+    wr_done[c]++;
+  endtask
+
+  // ===========================================================================
+  // Read clients
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    for (int c = 0; c < RdClients; c++) begin
+      shm_dma_rd_req_t req;
+
+      if (!rst_ni) begin
+        if (rd_req_ready[c] || rd_rsp_valid[c]) begin
+          fail($sformatf("read client %0d active in reset", c));
+        end
+        rd_open[c].delete();
+        rd_beat[c] = 0;
+      end else begin
+        if (rd_req_valid[c] && rd_req_ready[c]) begin
+          rd_open[c].push_back(rd_cur[c]);
+          rd_shown[c] = 1'b0;
+        end
+        if (rd_rsp_valid[c]) begin
+          if (rd_open[c].size() == 0) fail($sformatf("read %0d response with nothing open", c));
+          else check_read_beat(c);
+        end
+      end
+
+      // requests are shown in reset too, and must not be taken
+      if (!rd_shown[c] && rd_gen[c].size() != 0 && chance(gap_pct)) begin
+        rd_cur[c]   = rd_gen[c].pop_front();
+        rd_shown[c] = 1'b1;
+      end
+      req.addr = rd_cur[c].addr;
+      req.len  = 16'(rd_cur[c].len);
+      req.tag  = rd_cur[c].tag;
+      rd_req_valid[c] <= rd_shown[c];
+      rd_req[c]       <= rd_shown[c] ? req : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Starvation
+  // ===========================================================================
+
+  // A client with work must see one of its own transfers at least this often,
+  // however long the requests of the others are.
+  localparam int unsigned StallLimit = 1500;
+
+  int unsigned rd_stall[RdClients];
+  int unsigned wr_stall[WrClients];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < RdClients; c++) begin
+      bit busy;
+      bit moved;
+      busy  = rd_shown[c] || rd_open[c].size() != 0;
+      moved = rd_req_valid[c] && rd_req_ready[c] || rd_rsp_valid[c];
+      rd_stall[c] <= (rst_ni && busy && !moved) ? rd_stall[c] + 1 : 0;
+      if (rd_stall[c] == StallLimit) fail($sformatf("read client %0d starved", c));
+    end
+    for (int c = 0; c < WrClients; c++) begin
+      bit busy;
+      bit moved;
+      busy = wr_shown[c] || wr_open[c].size() != 0 || wr_beats[c].size() != 0;
+      moved = wr_req_valid[c] && wr_req_ready[c] || wr_dat_valid[c] && wr_dat_ready[c]
+          || wr_rsp_valid[c];
+      wr_stall[c] <= (rst_ni && busy && !moved) ? wr_stall[c] + 1 : 0;
+      if (wr_stall[c] == StallLimit) fail($sformatf("write client %0d starved", c));
+    end
+  end
+
+  // ===========================================================================
+  // Write clients
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    for (int c = 0; c < WrClients; c++) begin
+      shm_dma_wr_req_t req;
+      bit              offer;
+
+      if (!rst_ni) begin
+        if (wr_req_ready[c] || wr_dat_ready[c] || wr_rsp_valid[c]) begin
+          fail($sformatf("write client %0d active in reset", c));
+        end
+        wr_open[c].delete();
+        wr_beats[c].delete();
+        if (wr_shown[c]) queue_beats(c, wr_cur[c]);
+      end else begin
+        if (wr_req_valid[c] && wr_req_ready[c]) begin
+          wr_open[c].push_back(wr_cur[c]);
+          wr_shown[c] = 1'b0;
+        end
+        if (wr_dat_valid[c] && wr_dat_ready[c]) begin
+          void'(wr_beats[c].pop_front());
+        end
+        if (wr_rsp_valid[c]) begin
+          if (wr_open[c].size() == 0) fail($sformatf("write %0d response with nothing open", c));
+          else check_write_rsp(c);
+        end
+      end
+
+      if (!wr_shown[c] && wr_gen[c].size() != 0 && chance(gap_pct)) begin
+        wr_cur[c]   = wr_gen[c].pop_front();
+        wr_shown[c] = 1'b1;
+        queue_beats(c, wr_cur[c]);
+      end
+      req.addr = wr_cur[c].addr;
+      req.len  = 16'(wr_cur[c].len);
+      req.tag  = wr_cur[c].tag;
+      wr_req_valid[c] <= wr_shown[c];
+      wr_req[c]       <= wr_shown[c] ? req : '0;
+
+      // data may be offered before its request is taken
+      offer = wr_dat_valid[c] && !wr_dat_ready[c] || chance(gap_pct);
+      wr_dat_valid[c] <= wr_beats[c].size() != 0 && offer;
+      wr_dat[c]       <= (wr_beats[c].size() != 0) ? wr_beats[c][0] : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  function automatic bit idle();
+    for (int c = 0; c < RdClients; c++) begin
+      if (rd_gen[c].size() != 0 || rd_open[c].size() != 0 || rd_shown[c]) return 1'b0;
+    end
+    for (int c = 0; c < WrClients; c++) begin
+      if (wr_gen[c].size() != 0 || wr_open[c].size() != 0 || wr_shown[c]) return 1'b0;
+      if (wr_beats[c].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic drain();
+    while (!idle()) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (reads_open != 0 || writes_open != 0) begin
+      fail($sformatf("%0d reads and %0d writes left open", reads_open, writes_open));
+    end
+  endtask
+
+  task automatic random_traffic(input int unsigned reads, input int unsigned writes,
+                                input bit with_errors);
+    for (int unsigned n = 0; n < reads; n++) begin
+      for (int c = 0; c < RdClients; c++) add_read(c, rand_read_addr(with_errors), rand_len());
+    end
+    for (int unsigned n = 0; n < writes; n++) begin
+      for (int c = 0; c < WrClients; c++) add_random_write(c, with_errors);
+    end
+  endtask
+
+  task automatic directed_traffic();
+    int unsigned lens[] = '{1, 2, 15, 16, 17, 31, 32, 33, 255, 256, 257, 4096};
+    int unsigned offsets[] = '{0, 1, 7, 15};
+    logic [31:0] page;
+    page = RD_CLEAN_BASE;
+    foreach (offsets[o]) begin
+      foreach (lens[l]) begin
+        int c;
+        c    = (o * 12 + l) % RdClients;
+        page = page + 32'h2000;
+        add_read(c, page + offsets[o], lens[l]);
+        add_write(c, 1'b0, lens[l], 32'h2000 - 32'(wr_next[0][c][11:0]) + offsets[o]);
+      end
+    end
+    // crossings and the longest request
+    add_read(0, RD_CLEAN_BASE + 32'h8_0ffb, 10);
+    add_read(1, RD_CLEAN_BASE + 32'h9_0ff0, 4112);
+    add_read(2, RD_CLEAN_BASE + 32'ha_0001, 65535);
+    add_read(3, RD_CLEAN_BASE + 32'hb_0000, 65535);
+    add_write(0, 1'b0, 10, 32'h1000 - 32'(wr_next[0][0][11:0]) - 5);
+    add_write(3, 1'b0, 4112, 32'h1000 - 32'(wr_next[0][3][11:0]) - 16);
+    add_write(1, 1'b0, 65535, 32'h1000 - 32'(wr_next[0][1][11:0]) + 3);
+  endtask
+
+  task automatic settings(input int unsigned ready, input int unsigned valid,
+                          input int unsigned latency, input int unsigned gap);
+    ready_pct   = ready;
+    valid_pct   = valid;
+    latency_max = latency;
+    gap_pct     = gap;
+  endtask
+
+  initial begin
+    errors       = 0;
+    rd_err_beats = 0;
+    wr_err_rsps  = 0;
+    for (int c = 0; c < RdClients; c++) begin
+      rd_shown[c] = 1'b0;
+      rd_done[c]  = 0;
+      rd_beat[c]  = 0;
+    end
+    for (int c = 0; c < WrClients; c++) begin
+      wr_shown[c]   = 1'b0;
+      wr_done[c]    = 0;
+      wr_next[0][c] = WR_CLEAN_BASE + WR_SPAN * c;
+      wr_next[1][c] = WR_ERR_BASE + WR_SPAN * c;
+    end
+    settings(70, 80, 30, 60);
+    aw_wait_w = 1'b0;
+    // a falling edge at the start so the asynchronous reset path is used
+    phase = "reset";
+    rst_ni = 1'b1;
+    #0.25ns rst_ni = 1'b0;
+    repeat (6) @(posedge clk);
+    @(negedge clk);
+    rst_ni = 1'b1;
+
+    phase  = "directed";
+    directed_traffic();
+    drain();
+
+    // one long LLR read and one long write at full bus rate
+    phase = "throughput";
+    settings(100, 100, 1, 100);
+    begin
+      longint start;
+      longint elapsed;
+      start = cycle;
+      add_read(SHM_RD_LLR, RD_CLEAN_BASE + 32'h40_0000, 8192);
+      add_write(SHM_WR_HIT, 1'b0, 4096, 32'h1000 - 32'(wr_next[0][SHM_WR_HIT][11:0]));
+      drain();
+      elapsed = cycle - start - 20;
+      $display("512 read beats and 256 write beats in %0d cycles", elapsed);
+      if (elapsed > 512 + 40) fail($sformatf("long transfers took %0d cycles", elapsed));
+    end
+
+    // the memory takes an AW only when W data waits for it
+    phase = "random clean";
+    settings(60, 70, 40, 50);
+    aw_wait_w = 1'b1;
+    random_traffic(60, 40, 1'b0);
+    drain();
+
+    aw_wait_w = 1'b0;
+    phase = "full rate";
+    settings(100, 100, 60, 100);
+    random_traffic(40, 30, 1'b0);
+    drain();
+
+    phase = "random errors";
+    settings(50, 60, 50, 40);
+    random_traffic(60, 40, 1'b1);
+    drain();
+
+    phase = "reset in traffic";
+    settings(60, 70, 40, 70);
+    random_traffic(20, 20, 1'b1);
+    repeat ($urandom_range(1500, 300)) @(posedge clk);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    for (int c = 0; c < RdClients; c++) rd_gen[c].delete();
+    for (int c = 0; c < WrClients; c++) wr_gen[c].delete();
+    // one request per client waits through the reset and goes in the first cycle after it
+    for (int c = 0; c < RdClients; c++) add_read(c, rand_read_addr(1'b0), rand_len());
+    for (int c = 0; c < WrClients; c++) add_random_write(c, 1'b0);
+    settings(60, 70, 40, 100);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_ni = 1'b1;
+    phase  = "after reset";
+    settings(60, 70, 40, 50);
+    random_traffic(20, 20, 1'b0);
+    drain();
+
+    // ===========================================================================
+    // Result
+    // ===========================================================================
+
+    if (reads_open_max != CFG.read_bursts) begin
+      fail($sformatf("at most %0d reads were open, never %0d", reads_open_max, CFG.read_bursts));
+    end
+    if (rd_err_beats == 0) fail("no read error was seen");
+    if (wr_err_rsps == 0) fail("no write error was seen");
+    if (w_early == 0) fail("no W beat led its AW");
+    for (int c = 0; c < RdClients; c++) begin
+      $display("read client %0d: %0d requests", c, rd_done[c]);
+    end
+    for (int c = 0; c < WrClients; c++) begin
+      $display("write client %0d: %0d requests", c, wr_done[c]);
+    end
+    $display("error beats %0d, error writes %0d, early W beats %0d, %0d cycles", rd_err_beats,
+             wr_err_rsps, w_early, cycle);
+    if (errors + mem_errors != 0) begin
+      $display("FAIL %0d testbench and %0d memory model errors", errors, mem_errors);
+      $fatal(1, "tb_dma failed");
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

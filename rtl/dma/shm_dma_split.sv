@@ -1,0 +1,160 @@
+// =============================================================================
+// shm_dma_split.sv
+// Per-client request splitting into AXI bursts
+// =============================================================================
+
+module shm_dma_split
+  import shm_pkg::*;
+#(
+    localparam int unsigned BeatW  = SHM_ADDR_W - 4,
+    localparam int unsigned CountW = SHM_DMA_LEN_W - 3
+) (
+    input  logic                     clk,
+    input  logic                     rst_ni,
+    input  logic                     enable_i,
+    input  logic                     req_valid_i,
+    output logic                     req_ready_o,
+    input  logic [   SHM_ADDR_W-1:0] req_addr_i,
+    input  logic [SHM_DMA_LEN_W-1:0] req_len_i,
+    input  logic [SHM_DMA_TAG_W-1:0] req_tag_i,
+    output logic                     burst_valid_o,
+    input  logic                     burst_ready_i,
+    output logic [        BeatW-1:0] burst_beat_o,
+    output logic [              3:0] burst_len_o,
+    output logic                     burst_first_o,
+    output logic                     burst_last_o,
+    output logic [              3:0] req_offset_o,
+    output logic [              3:0] req_end_o,
+    output logic [       CountW-1:0] req_beats_o,
+    output logic                     req_extra_o,
+    output logic [SHM_DMA_TAG_W-1:0] req_tag_o
+);
+
+  // ===========================================================================
+  // Request stage
+  // ===========================================================================
+
+  logic                     req_valid_q;
+  logic [        BeatW-1:0] req_beat_q;
+  logic [              3:0] req_offset_q;
+  logic [              3:0] req_end_q;
+  logic [       CountW-1:0] req_beats_q;
+  logic                     req_extra_q;
+  logic [SHM_DMA_TAG_W-1:0] req_tag_q;
+
+  logic [  SHM_DMA_LEN_W:0] span;
+  logic                     extra;
+  logic                     take;
+  logic                     load;
+
+  // Span is the offset of the last byte from the first beat start. The
+  // request needs one AXI beat more than data beats when the low nibbles of
+  // the offset and the length minus one carry.
+  assign span        = {1'b0, req_len_i} + (SHM_DMA_LEN_W + 1)'(req_addr_i[3:0]) - 1'b1;
+  assign extra       = {1'b0, req_len_i[3:0] - 4'd1} + {1'b0, req_addr_i[3:0]} >= 5'd16;
+  assign req_ready_o = enable_i && (!req_valid_q || load);
+  assign take        = req_valid_i && req_ready_o;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (req_ready_o) begin
+      req_valid_q <= req_valid_i;
+    end else if (load) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      req_beat_q   <= req_addr_i[SHM_ADDR_W-1:4];
+      req_offset_q <= req_addr_i[3:0];
+      req_end_q    <= span[3:0];
+      req_beats_q  <= span[SHM_DMA_LEN_W:4];
+      req_extra_q  <= extra;
+      req_tag_q    <= req_tag_i;
+    end
+  end
+
+  // ===========================================================================
+  // Burst stage
+  // ===========================================================================
+
+  // The first burst runs to the next 256-byte boundary and every later one
+  // starts on one, so no burst is over 16 beats or crosses 4 KB.
+  logic                     burst_valid_q;
+  logic [        BeatW-1:0] beat_q;
+  logic [       CountW-1:0] left_q;
+  logic                     first_q;
+  logic [              3:0] offset_q;
+  logic [              3:0] end_q;
+  logic [       CountW-1:0] beats_q;
+  logic                     extra_q;
+  logic [SHM_DMA_TAG_W-1:0] tag_q;
+
+  logic [              3:0] seg_m1;
+  logic                     seg_last;
+  logic                     burst_take;
+
+  assign seg_m1     = 4'hf - beat_q[3:0];
+  assign seg_last   = left_q <= CountW'(seg_m1);
+  assign burst_take = burst_valid_q && burst_ready_i;
+  assign load       = !burst_valid_q || (burst_take && seg_last);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_valid_q <= 1'b0;
+    end else if (load) begin
+      burst_valid_q <= req_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load && req_valid_q) begin
+      beat_q   <= req_beat_q;
+      left_q   <= req_beats_q;
+      first_q  <= 1'b1;
+      offset_q <= req_offset_q;
+      end_q    <= req_end_q;
+      beats_q  <= req_beats_q;
+      extra_q  <= req_extra_q;
+      tag_q    <= req_tag_q;
+    end else if (burst_take && !seg_last) begin
+      beat_q  <= {beat_q[BeatW-1:4] + 1'b1, 4'h0};
+      left_q  <= left_q + CountW'(beat_q[3:0]) - CountW'(16);
+      first_q <= 1'b0;
+    end
+  end
+
+  assign burst_valid_o = burst_valid_q;
+  assign burst_beat_o  = beat_q;
+  assign burst_len_o   = seg_last ? left_q[3:0] : seg_m1;
+  assign burst_first_o = first_q;
+  assign burst_last_o  = seg_last;
+  assign req_offset_o  = offset_q;
+  assign req_end_o     = end_q;
+  assign req_beats_o   = beats_q;
+  assign req_extra_o   = extra_q;
+  assign req_tag_o     = tag_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  request_length :
+  assert property (@(posedge clk) disable iff (!rst_ni) take |-> req_len_i != '0);
+
+  burst_in_block :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      burst_valid_o |-> {1'b0, burst_beat_o[3:0]} + {1'b0, burst_len_o} <= 5'd15);
+
+  burst_held :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      burst_valid_o && !burst_ready_i |=> burst_valid_o && $stable(burst_beat_o)
+      && $stable(burst_len_o) && $stable(burst_first_o));
+  // verilog_format: on
+`endif
+
+endmodule

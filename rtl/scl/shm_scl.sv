@@ -1,0 +1,494 @@
+// =============================================================================
+// shm_scl.sv
+// CRC-aided list decoding engine with two job slots
+// =============================================================================
+
+module shm_scl
+  import shm_pkg::*;
+#(
+    parameter shm_cfg_t    CFG    = SHM_CFG_LARGE,
+    parameter int unsigned ENGINE = 0
+) (
+    input  logic            clk,
+    input  logic            rst_ni,
+    input  logic            job_valid_i,
+    output logic            job_ready_o,
+    input  shm_slot_job_t   job_i,
+    input  logic            cons_valid_i,
+    input  shm_cons_wr_t    cons_i,
+    input  logic            llr_valid_i,
+    input  shm_llr_wr_t     llr_i,
+    output logic            res_valid_o,
+    input  logic            res_ready_i,
+    output shm_dec_result_t res_o,
+    output shm_eng_status_t status_o
+);
+
+  localparam int unsigned NP = SHM_PATHS;
+  localparam int unsigned P = CFG.fg_per_path;
+  localparam int unsigned PLog = $clog2(P);
+  localparam int unsigned FlopTop = PLog + 1;
+  localparam int unsigned CycMax = (1 << SHM_CYC_W) - 1;
+
+  typedef logic [P-1:0][SHM_LLR_W-1:0] row_t;
+
+  // ===========================================================================
+  // Slots
+  // ===========================================================================
+
+  logic                              accept;
+  logic                              release_slot;
+  logic         [SHM_SLOTS-1:0]      occupied;
+  logic         [SHM_SLOTS-1:0]      slot_ready;
+  logic         [SHM_SLOTS-1:0]      llr_err;
+  shm_dec_job_t [SHM_SLOTS-1:0]      slot_job;
+  logic                              active_slot_q;
+  logic                              older_q;
+  logic         [SHM_CRC_W-1:0]      crc_init;
+  logic                              role_rd;
+  logic         [          4:0]      role_row;
+  logic         [         31:0]      role_data;
+  logic                              ilv_rd;
+  logic         [          3:0]      ilv_row;
+  logic         [         15:0][7:0] ilv_data;
+  logic                              chan_rd;
+  logic         [          5:0]      rd_row;
+  logic         [          5:0]      ex_row;
+  row_t                              chan_lower;
+  row_t                              chan_upper;
+
+  assign job_ready_o = !occupied[job_i.slot];
+  assign accept      = job_valid_i && job_ready_o;
+
+  shm_scl_slots #(
+      .CFG   (CFG),
+      .ENGINE(ENGINE)
+  ) u_slots (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .accept_i      (accept),
+      .job_i         (job_i),
+      .release_i     (release_slot),
+      .release_slot_i(active_slot_q),
+      .cons_valid_i  (cons_valid_i),
+      .cons_i        (cons_i),
+      .llr_valid_i   (llr_valid_i),
+      .llr_i         (llr_i),
+      .occupied_o    (occupied),
+      .ready_o       (slot_ready),
+      .llr_err_o     (llr_err),
+      .job_o         (slot_job),
+      .active_slot_i (active_slot_q),
+      .crc_init_o    (crc_init),
+      .role_rd_i     (role_rd),
+      .role_row_i    (role_row),
+      .role_row_o    (role_data),
+      .ilv_rd_i      (ilv_rd),
+      .ilv_row_i     (ilv_row),
+      .ilv_row_o     (ilv_data),
+      .chan_rd_i     (chan_rd),
+      .chan_row_i    (rd_row),
+      .ex_row_i      (ex_row),
+      .chan_lower_o  (chan_lower),
+      .chan_upper_o  (chan_upper)
+  );
+
+  // ===========================================================================
+  // Job start
+  // ===========================================================================
+
+  logic         busy;
+  logic         done;
+  logic         early;
+  logic         res_valid_q;
+  logic         start_q;
+  logic         pick;
+  logic         pick_slot;
+  // the addressing and rate-matching fields are used by the feeders only
+  /* verilator lint_off UNUSEDSIGNAL */
+  shm_dec_job_t job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign job = slot_job[active_slot_q];
+
+  // the older slot goes first when both are ready
+  always_comb begin
+    pick      = 1'b0;
+    pick_slot = older_q;
+    if (!busy && !res_valid_q && !start_q) begin
+      if (slot_ready[older_q]) begin
+        pick = 1'b1;
+      end else if (slot_ready[!older_q]) begin
+        pick      = 1'b1;
+        pick_slot = !older_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q       <= 1'b0;
+      active_slot_q <= 1'b0;
+      start_q       <= 1'b0;
+    end else begin
+      start_q <= pick && !llr_err[pick_slot];
+      if (pick) begin
+        active_slot_q <= pick_slot;
+      end
+      if (accept) begin
+        older_q <= occupied[!job_i.slot] ? !job_i.slot : job_i.slot;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequencer and feeder
+  // ===========================================================================
+
+  logic                                ram_rd;
+  logic [SHM_N_LOG_W-1:0]              rd_stage;
+  logic                                claim;
+  logic [SHM_N_LOG_W-1:0]              claim_stage;
+  logic                                ex_valid;
+  logic [SHM_N_LOG_W-1:0]              ex_stage;
+  logic                                ex_g;
+  logic [            1:0]              ex_src;
+  logic                                ram_wr;
+  logic                                feed_valid;
+  logic [            1:0]              feed_info;
+  logic [            1:0]              feed_parity;
+  logic [            1:0][        4:0] feed_parity_r;
+  logic [            1:0]              feed_payload;
+  logic [            1:0][SHM_A_W-1:0] feed_index;
+  logic                                feed_pop;
+  logic [            7:0]              pair;
+  logic                                leaf;
+  logic                                right_frozen;
+  logic                                add;
+  logic                                psum;
+  logic                                psum_zero;
+  logic                                cand;
+  logic                                right_bit;
+  logic                                sel_valid;
+  logic                                apply;
+  logic                                all_failed;
+  logic [   SHM_PM_W-1:0]              next_offset;
+  logic                                select;
+  logic                                select_done;
+
+  shm_scl_ctrl #(
+      .CFG(CFG)
+  ) u_ctrl (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .start_i       (start_q),
+      .n_log_i       (job.n_log),
+      .ee_dis_i      (job.ee_dis),
+      .metric_limit_i(job.metric_limit),
+      .busy_o        (busy),
+      .done_o        (done),
+      .early_o       (early),
+      .chan_rd_o     (chan_rd),
+      .ram_rd_o      (ram_rd),
+      .rd_stage_o    (rd_stage),
+      .rd_row_o      (rd_row),
+      .claim_o       (claim),
+      .claim_stage_o (claim_stage),
+      .ex_valid_o    (ex_valid),
+      .ex_stage_o    (ex_stage),
+      .ex_g_o        (ex_g),
+      .ex_row_o      (ex_row),
+      .ex_src_o      (ex_src),
+      .ram_wr_o      (ram_wr),
+      .feed_valid_i  (feed_valid),
+      .feed_info_i   (feed_info),
+      .feed_pop_o    (feed_pop),
+      .pair_o        (pair),
+      .leaf_o        (leaf),
+      .right_frozen_o(right_frozen),
+      .add_o         (add),
+      .psum_o        (psum),
+      .psum_zero_o   (psum_zero),
+      .cand_o        (cand),
+      .right_bit_o   (right_bit),
+      .sel_valid_i   (sel_valid),
+      .apply_o       (apply),
+      .all_failed_i  (all_failed),
+      .next_offset_i (next_offset),
+      .select_o      (select),
+      .select_done_i (select_done)
+  );
+
+  shm_scl_feed #(
+      .CFG(CFG)
+  ) u_feed (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .start_i   (start_q),
+      .n_log_i   (job.n_log),
+      .a_i       (job.a),
+      .a_pad_i   (job.a_pad),
+      .role_rd_o (role_rd),
+      .role_row_o(role_row),
+      .role_row_i(role_data),
+      .ilv_rd_o  (ilv_rd),
+      .ilv_row_o (ilv_row),
+      .ilv_row_i (ilv_data),
+      .valid_o   (feed_valid),
+      .pop_i     (feed_pop),
+      .info_o    (feed_info),
+      .parity_o  (feed_parity),
+      .parity_r_o(feed_parity_r),
+      .payload_o (feed_payload),
+      .index_o   (feed_index)
+  );
+
+  // ===========================================================================
+  // Datapath
+  // ===========================================================================
+
+  row_t [      NP-1:0]                ram_lower;
+  row_t [      NP-1:0]                ram_upper;
+  row_t [      NP-1:0]                fg_out;
+  logic [      NP-1:0][          8:0] penalty;
+  logic [      NP-1:0][SHM_LLR_W-1:0] cur_llr;
+  logic [      NP-1:0][          2:0] parent;
+  logic [      NP-1:0]                bit_value;
+  logic [      NP-1:0]                next_live;
+  logic [      NP-1:0][ SHM_PM_W-1:0] metric;
+  logic [      NP-1:0]                live;
+  logic [SHM_PM_W-1:0]                offset;
+
+  shm_scl_path #(
+      .CFG(CFG)
+  ) u_path (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .init_i           (start_q),
+      .ex_valid_i       (ex_valid),
+      .ex_stage_i       (ex_stage),
+      .ex_g_i           (ex_g),
+      .ex_row_i         (ex_row),
+      .ex_src_i         (ex_src),
+      .chan_lower_i     (chan_lower),
+      .chan_upper_i     (chan_upper),
+      .ram_lower_i      (ram_lower),
+      .ram_upper_i      (ram_upper),
+      .fg_o             (fg_out),
+      .leaf_i           (leaf),
+      .leaf_left_info_i (feed_info[0]),
+      .leaf_right_info_i(feed_info[1]),
+      .leaf_penalty_o   (penalty),
+      .right_frozen_i   (right_frozen),
+      .llr_o            (cur_llr),
+      .apply_i          (apply),
+      .apply_right_i    (right_bit),
+      .parent_i         (parent),
+      .bit_i            (bit_value),
+      .psum_i           (psum),
+      .psum_zero_i      (psum_zero),
+      .pair_i           (pair)
+  );
+
+  shm_scl_llr #(
+      .CFG(CFG)
+  ) u_llr (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .init_i       (start_q),
+      .rd_valid_i   (ram_rd),
+      .rd_stage_i   (rd_stage),
+      .rd_row_i     (rd_row),
+      .claim_i      (claim),
+      .claim_stage_i(claim_stage),
+      .ex_stage_i   (ex_stage),
+      .lower_o      (ram_lower),
+      .upper_o      (ram_upper),
+      .wr_valid_i   (ram_wr),
+      .wr_stage_i   (ex_stage - 1'b1),
+      .wr_row_i     (ex_row),
+      .wr_data_i    (fg_out),
+      .live_i       (live),
+      .apply_i      (apply),
+      .parent_i     (parent)
+  );
+
+  shm_sort #(
+      .CFG(CFG)
+  ) u_sort (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .init_i       (start_q),
+      .list_log_i   (job.list_log),
+      .add_i        (add),
+      .penalty_i    (penalty),
+      .cand_i       (cand),
+      .llr_i        (cur_llr),
+      .sel_valid_o  (sel_valid),
+      .apply_i      (apply),
+      .parent_o     (parent),
+      .bit_o        (bit_value),
+      .next_live_o  (next_live),
+      .next_offset_o(next_offset),
+      .metric_o     (metric),
+      .live_o       (live),
+      .offset_o     (offset)
+  );
+
+  // ===========================================================================
+  // CRC and selection
+  // ===========================================================================
+
+  logic                 found;
+  logic [          2:0] best;
+  logic [          1:0] rnti_idx;
+  logic [SHM_A_MAX-1:0] payload;
+
+  shm_crc #(
+      .CFG(CFG)
+  ) u_crc (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .init_i       (start_q),
+      .rnti_en_i    (job.rnti_en),
+      .rnti_i       (job.rnti),
+      .crc_init_i   (crc_init),
+      .a_pad_i      (job.a_pad),
+      .cand_i       (cand),
+      .bit_parity_i (feed_parity[right_bit]),
+      .bit_r_i      (feed_parity_r[right_bit]),
+      .bit_payload_i(feed_payload[right_bit]),
+      .bit_index_i  (feed_index[right_bit]),
+      .apply_i      (apply),
+      .parent_i     (parent),
+      .bit_i        (bit_value),
+      .live_i       (next_live),
+      .all_failed_o (all_failed),
+      .metric_i     (metric),
+      .path_live_i  (live),
+      .select_i     (select),
+      .select_done_o(select_done),
+      .found_o      (found),
+      .best_o       (best),
+      .rnti_idx_o   (rnti_idx),
+      .payload_o    (payload)
+  );
+
+  // ===========================================================================
+  // Result
+  // ===========================================================================
+
+  shm_dec_result_t                 res_q;
+  logic            [SHM_CYC_W-1:0] cycles_q;
+  logic            [SHM_CYC_W-1:0] remaining_q;
+  logic            [   SHM_PM_W:0] abs_metric;
+  logic            [ SHM_PM_W-1:0] best_metric;
+  logic                            hit;
+  logic                            handshake;
+
+  assign abs_metric = {1'b0, offset} + {1'b0, metric[best]};
+  assign best_metric = abs_metric[SHM_PM_W] ? '1 : abs_metric[SHM_PM_W-1:0];
+  assign hit = found && !early && (job.metric_limit == '0 || best_metric <= job.metric_limit);
+  assign handshake = res_valid_q && res_ready_i;
+  assign release_slot = handshake;
+
+  // decode cycle prediction from N, K and the schedule
+  function automatic logic [SHM_CYC_W-1:0] predict(input logic [SHM_N_LOG_W-1:0] n_log,
+                                                   input logic [SHM_DEC_K_W-1:0] k);
+    int unsigned total;
+    total = (1 << (n_log - 1'b1)) + 5 * int'(k) + 16;
+    for (int s = 2; s <= 9; s++) begin
+      if (s <= int'(n_log)) begin
+        int unsigned rows;
+        rows = ((1 << (s - 1)) > P) ? (1 << (s - 1)) >> PLog : 1;
+        if (s == int'(n_log) || s > FlopTop) begin
+          rows = rows + 2;
+        end
+        total = total + (rows << (int'(n_log) - s + 1));
+      end
+    end
+    return (total > CycMax) ? SHM_CYC_W'(CycMax) : SHM_CYC_W'(total);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+      cycles_q    <= '0;
+      remaining_q <= '0;
+    end else begin
+      if (handshake) begin
+        res_valid_q <= 1'b0;
+      end
+      if (start_q) begin
+        cycles_q    <= '0;
+        remaining_q <= predict(job.n_log, job.k);
+      end else if (busy) begin
+        if (cycles_q != SHM_CYC_W'(CycMax)) begin
+          cycles_q <= cycles_q + 1'b1;
+        end
+        if (remaining_q != '0) begin
+          remaining_q <= remaining_q - 1'b1;
+        end
+      end
+      if (done) begin
+        res_valid_q <= 1'b1;
+        remaining_q <= '0;
+      end
+      // a slot whose LLR fetch failed returns at once
+      if (pick && llr_err[pick_slot]) begin
+        res_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done) begin
+      res_q.tag        <= job.tag;
+      res_q.status     <= hit ? SHM_DEC_HIT : SHM_DEC_MISS;
+      res_q.early_exit <= early;
+      res_q.rnti_idx   <= hit ? rnti_idx : 2'd0;
+      res_q.payload    <= hit ? payload : '0;
+      res_q.metric     <= best_metric;
+      res_q.cycles     <= (cycles_q == SHM_CYC_W'(CycMax)) ? cycles_q : cycles_q + 1'b1;
+    end
+    if (pick && llr_err[pick_slot]) begin
+      res_q        <= '0;
+      res_q.tag    <= slot_job[pick_slot].tag;
+      res_q.status <= SHM_DEC_LLR_ERR;
+    end
+  end
+
+  assign res_valid_o         = res_valid_q;
+  assign res_o               = res_q;
+  assign status_o.slot_free  = ~occupied;
+  assign status_o.active     = busy;
+  assign status_o.remaining  = remaining_q;
+  assign status_o.job_done   = handshake;
+  assign status_o.early_exit = handshake && res_q.early_exit;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  res_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      res_valid_o && !res_ready_i |=> res_valid_o && $stable(
+      res_o
+  ));
+
+  active_slot_occupied :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      busy || res_valid_q |-> occupied[active_slot_q]);
+
+  result_after_decode :
+  assert property (@(posedge clk) disable iff (!rst_ni) done |-> !res_valid_q);
+
+  single_start :
+  assert property (@(posedge clk) disable iff (!rst_ni) start_q |-> !busy && !res_valid_q);
+
+  dispatch_to_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_ni) job_valid_i |-> job_ready_o);
+`endif
+
+endmodule

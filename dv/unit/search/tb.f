@@ -1,0 +1,4 @@
+-f rtl/pkg/pkg.f
+-f rtl/common/common.f
+-f rtl/search/search.f
+dv/unit/search/tb_search.sv

@@ -1,0 +1,5 @@
+rtl/search/shm_search_fetch.sv
+rtl/search/shm_search_expand.sv
+rtl/search/shm_search_dispatch.sv
+rtl/search/shm_search_window.sv
+rtl/search/shm_search.sv

@@ -1,0 +1,290 @@
+// =============================================================================
+// shm_search_dispatch.sv
+// Engine slot choice and slot preparation requests
+// =============================================================================
+
+module shm_search_dispatch
+  import shm_pkg::*;
+#(
+    parameter shm_cfg_t CFG = SHM_CFG_LARGE
+) (
+    input  logic                            clk,
+    input  logic                            rst_ni,
+    input  logic                            in_valid_i,
+    output logic                            in_ready_o,
+    input  shm_dec_job_t                    in_job_i,
+    input  logic                            in_ctx_i,
+    input  logic            [          1:0] stop_i,
+    output logic                            flush_valid_o,
+    output logic            [SHM_WIN_W-1:0] flush_tag_o,
+    output logic                            sent_valid_o,
+    output logic            [SHM_WIN_W-1:0] sent_tag_o,
+    input  logic                            release_valid_i,
+    input  logic            [SHM_ENG_W-1:0] release_engine_i,
+    input  logic            [SHM_WIN_W-1:0] release_tag_i,
+    output logic                            job_valid_o     [CFG.num_engines],
+    input  logic                            job_ready_i     [CFG.num_engines],
+    output shm_slot_job_t                   job_o           [CFG.num_engines],
+    input  shm_eng_status_t                 eng_status_i    [CFG.num_engines],
+    output logic                            cons_req_valid_o,
+    input  logic                            cons_req_ready_i,
+    output shm_cons_req_t                   cons_req_o,
+    output logic                            rrec_req_valid_o,
+    input  logic                            rrec_req_ready_i,
+    output shm_rrec_req_t                   rrec_req_o
+);
+
+  localparam int unsigned NE = CFG.num_engines;
+  localparam int unsigned Tags = 1 << SHM_WIN_W;
+  localparam int unsigned ReqDepth = 4;
+
+  // ===========================================================================
+  // Slot occupancy
+  // ===========================================================================
+
+  // A slot counts as free only when the engine reports it free and no job
+  // sent to it is still waiting for its result, so a status update that lags
+  // the job handshake can never let two jobs into one slot.
+
+  logic          [SHM_SLOTS-1:0] busy_q       [NE];
+  logic          [SHM_SLOTS-1:0] free         [NE];
+  logic          [          1:0] free_cnt     [NE];
+  logic          [       NE-1:0] idle;
+  logic          [       NE-1:0] usable;
+  logic          [     Tags-1:0] slot_of_q;
+
+  logic                          out_valid_q;
+  logic          [SHM_ENG_W-1:0] out_engine_q;
+  shm_slot_job_t                 out_q;
+  logic                          sent;
+
+  always_comb begin
+    sent = 1'b0;
+    for (int e = 0; e < NE; e++) begin
+      if (out_valid_q && (out_engine_q == SHM_ENG_W'(e)) && job_ready_i[e]) begin
+        sent = 1'b1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NE; e++) begin : g_engine
+    assign free[e]     = ~busy_q[e] & eng_status_i[e].slot_free;
+    assign free_cnt[e] = 2'(free[e][0]) + 2'(free[e][1]);
+    assign idle[e]     = !eng_status_i[e].active && (free_cnt[e] == 2'd2);
+    assign usable[e]   = free_cnt[e] != 2'd0;
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q[e] <= '0;
+      end else begin
+        for (int s = 0; s < SHM_SLOTS; s++) begin
+          if (sent && (out_engine_q == SHM_ENG_W'(e)) && (out_q.slot == s[0])) begin
+            busy_q[e][s] <= 1'b1;
+          end else if (release_valid_i && (release_engine_i == SHM_ENG_W'(e))
+              && (slot_of_q[release_tag_i] == s[0])) begin
+            busy_q[e][s] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    assign job_valid_o[e] = out_valid_q && (out_engine_q == SHM_ENG_W'(e));
+    assign job_o[e]       = out_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_of_q <= '0;
+    end else if (sent) begin
+      slot_of_q[out_q.job.tag] <= out_q.slot;
+    end
+  end
+
+  // ===========================================================================
+  // Engine choice
+  // ===========================================================================
+
+  logic                 pick_any;
+  logic [SHM_ENG_W-1:0] pick_engine;
+  logic                 pick_slot;
+
+  logic                 best_idle;
+  logic [          1:0] best_free;
+  logic [SHM_CYC_W-1:0] best_remaining;
+  logic                 better;
+
+  // idle first, then more free slots, then the shorter remaining decode
+  always_comb begin
+    pick_any       = 1'b0;
+    pick_engine    = '0;
+    pick_slot      = 1'b0;
+    best_idle      = 1'b0;
+    best_free      = '0;
+    best_remaining = '0;
+    better         = 1'b0;
+    for (int e = 0; e < NE; e++) begin
+      if (!pick_any) begin
+        better = 1'b1;
+      end else if (idle[e] != best_idle) begin
+        better = idle[e];
+      end else if (free_cnt[e] != best_free) begin
+        better = free_cnt[e] > best_free;
+      end else begin
+        better = eng_status_i[e].remaining < best_remaining;
+      end
+      if (usable[e] && better) begin
+        pick_any       = 1'b1;
+        pick_engine    = SHM_ENG_W'(e);
+        pick_slot      = !free[e][0];
+        best_idle      = idle[e];
+        best_free      = free_cnt[e];
+        best_remaining = eng_status_i[e].remaining;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Job register
+  // ===========================================================================
+
+  logic cons_full;
+  logic rrec_full;
+  logic launch;
+  logic flush;
+
+  // Jobs of a set that has seen an LLR error are marked done without being
+  // sent. Their results would be discarded anyway, and the window entry must
+  // not wait for a result that never comes.
+  assign flush = in_valid_i && !out_valid_q && stop_i[in_ctx_i];
+  assign launch      = in_valid_i && !out_valid_q && !stop_i[in_ctx_i] && pick_any && !cons_full
+      && !rrec_full;
+  assign in_ready_o = flush || launch;
+
+  assign flush_valid_o = flush;
+  assign flush_tag_o = in_job_i.tag;
+  assign sent_valid_o = sent;
+  assign sent_tag_o = out_q.job.tag;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      out_engine_q <= '0;
+    end else if (launch) begin
+      out_valid_q  <= 1'b1;
+      out_engine_q <= pick_engine;
+    end else if (sent) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch) begin
+      out_q.slot <= pick_slot;
+      out_q.job  <= in_job_i;
+    end
+  end
+
+  // ===========================================================================
+  // Construction and rate-recovery requests
+  // ===========================================================================
+
+  shm_cons_req_t cons_req;
+  shm_rrec_req_t rrec_req;
+
+  always_comb begin
+    cons_req          = '0;
+    cons_req.engine   = out_engine_q;
+    cons_req.slot     = out_q.slot;
+    cons_req.encode   = 1'b0;
+    cons_req.ilv_en   = 1'b1;
+    cons_req.k        = SHM_ENC_K_W'(out_q.job.k);
+    cons_req.e        = out_q.job.e;
+    cons_req.n_log    = out_q.job.n_log;
+    cons_req.rm_mode  = out_q.job.rm_mode;
+    cons_req.a        = out_q.job.a;
+    cons_req.a_pad    = out_q.job.a_pad;
+    cons_req.crc_dci  = 1'b1;
+    cons_req.n_pc     = 2'd0;
+    cons_req.n_pc_wm  = 1'b0;
+
+    rrec_req          = '0;
+    rrec_req.engine   = out_engine_q;
+    rrec_req.slot     = out_q.slot;
+    rrec_req.llr_addr = out_q.job.llr_addr;
+    rrec_req.e        = out_q.job.e;
+    rrec_req.n_log    = out_q.job.n_log;
+    rrec_req.rm_mode  = out_q.job.rm_mode;
+  end
+
+  logic cons_in_ready;
+  logic rrec_in_ready;
+
+  // unused status outputs of the queue are left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  shm_fifo #(
+      .T    (shm_cons_req_t),
+      .DEPTH(ReqDepth)
+  ) u_cons_queue (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sent),
+      .in_ready_o (cons_in_ready),
+      .in_data_i  (cons_req),
+      .out_valid_o(cons_req_valid_o),
+      .out_ready_i(cons_req_ready_i),
+      .out_data_o (cons_req_o),
+      .count_o    (),
+      .full_o     (cons_full),
+      .empty_o    ()
+  );
+
+  shm_fifo #(
+      .T    (shm_rrec_req_t),
+      .DEPTH(ReqDepth)
+  ) u_rrec_queue (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (sent),
+      .in_ready_o (rrec_in_ready),
+      .in_data_i  (rrec_req),
+      .out_valid_o(rrec_req_valid_o),
+      .out_ready_i(rrec_req_ready_i),
+      .out_data_o (rrec_req_o),
+      .count_o    (),
+      .full_o     (rrec_full),
+      .empty_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar e = 0; e < NE; e++) begin : g_check
+    shm_slot_job_t job_seen;
+
+    assign job_seen = job_o[e];
+
+    job_stable :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        job_valid_o[e] && !job_ready_i[e] |=> job_valid_o[e] && $stable(
+        job_seen
+    ));
+
+    free_slot_only :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        job_valid_o[e] |-> eng_status_i[e].slot_free[job_o[e].slot] && !busy_q[e][job_o[e].slot]);
+  end
+
+  requests_fit :
+  assert property (@(posedge clk) disable iff (!rst_ni) sent |-> cons_in_ready && rrec_in_ready);
+
+  no_release_idle :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      release_valid_i |-> busy_q[release_engine_i][slot_of_q[release_tag_i]]);
+`endif
+
+endmodule

@@ -1,0 +1,1588 @@
+// =============================================================================
+// tb_regs.sv
+// Self-checking unit testbench for shm_regs
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_regs;
+  import shm_pkg::*;
+
+  parameter int BUILD = 0;
+
+  localparam shm_cfg_t CFG = (BUILD == 0) ? SHM_CFG_LARGE : SHM_CFG_SMALL;
+  localparam int NE = CFG.num_engines;
+  localparam int unsigned Watchdog = 1_000_000;
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  localparam logic [31:0] ID = 32'h000;
+  localparam logic [31:0] BUILD_REG = 32'h004;
+  localparam logic [31:0] CTRL = 32'h008;
+  localparam logic [31:0] STATUS = 32'h00C;
+  localparam logic [31:0] IRQ_STATUS = 32'h010;
+  localparam logic [31:0] IRQ_ENABLE = 32'h014;
+  localparam logic [31:0] COAL_COUNT = 32'h018;
+  localparam logic [31:0] COAL_TIMER = 32'h01C;
+  localparam logic [31:0] ERR_STATUS = 32'h020;
+  localparam logic [31:0] ERR_ADDR = 32'h024;
+  localparam logic [31:0] CPL_BASE = 32'h200;
+  localparam logic [31:0] CPL_SIZE = 32'h204;
+  localparam logic [31:0] CPL_PROD = 32'h208;
+  localparam logic [31:0] CPL_CONS = 32'h20C;
+  localparam logic [31:0] CPL_CTRL = 32'h210;
+  localparam logic [31:0] CPL_STAT = 32'h214;
+
+  function automatic logic [31:0] ring_reg(int r, int offset);
+    return 32'h100 + 32'(r) * 32'h20 + 32'(offset);
+  endfunction
+
+  localparam int RING_BASE = 'h00;
+  localparam int RING_SIZE = 'h04;
+  localparam int RING_PROD = 'h08;
+  localparam int RING_CONS = 'h0C;
+  localparam int RING_CTRL = 'h10;
+  localparam int RING_STAT = 'h14;
+
+  // ===========================================================================
+  // Clock, reset, DUT
+  // ===========================================================================
+
+  logic            clk;
+  logic            rst_ni;
+  int unsigned     cyc;
+
+  shm_lite_req_t   lite_req;
+  shm_lite_rsp_t   lite_rsp;
+  logic            irq;
+
+  logic            desc_req_valid;
+  logic            desc_req_ready;
+  shm_dma_rd_req_t desc_req;
+  logic            desc_rsp_valid;
+  shm_dma_rd_rsp_t desc_rsp;
+
+  logic            cw_req_valid;
+  logic            cw_req_ready;
+  shm_dma_wr_req_t cw_req;
+  logic            cw_dat_valid;
+  logic            cw_dat_ready;
+  shm_dma_wr_dat_t cw_dat;
+  logic            cw_rsp_valid;
+  shm_dma_wr_rsp_t cw_rsp;
+
+  logic            set_valid;
+  logic            set_ready;
+  shm_set_desc_t   set_desc;
+  logic            cpl_valid;
+  logic            cpl_ready;
+  shm_cpl_req_t    cpl_req;
+
+  shm_eng_status_t eng_status     [NE];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  shm_regs #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .lite_req_i         (lite_req),
+      .lite_rsp_o         (lite_rsp),
+      .irq_o              (irq),
+      .desc_rd_req_valid_o(desc_req_valid),
+      .desc_rd_req_ready_i(desc_req_ready),
+      .desc_rd_req_o      (desc_req),
+      .desc_rd_rsp_valid_i(desc_rsp_valid),
+      .desc_rd_rsp_i      (desc_rsp),
+      .cpl_wr_req_valid_o (cw_req_valid),
+      .cpl_wr_req_ready_i (cw_req_ready),
+      .cpl_wr_req_o       (cw_req),
+      .cpl_wr_dat_valid_o (cw_dat_valid),
+      .cpl_wr_dat_ready_i (cw_dat_ready),
+      .cpl_wr_dat_o       (cw_dat),
+      .cpl_wr_rsp_valid_i (cw_rsp_valid),
+      .cpl_wr_rsp_i       (cw_rsp),
+      .set_valid_o        (set_valid),
+      .set_ready_i        (set_ready),
+      .set_o              (set_desc),
+      .cpl_valid_i        (cpl_valid),
+      .cpl_ready_o        (cpl_ready),
+      .cpl_i              (cpl_req),
+      .eng_status_i       (eng_status)
+  );
+
+  // ===========================================================================
+  // Errors and watchdog
+  // ===========================================================================
+
+  int errors;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("[%0d] ERROR: %s", cyc, msg);
+  endfunction
+
+  function automatic void check_eq(string what, logic [63:0] seen, logic [63:0] expected);
+    if (seen !== expected) begin
+      fail($sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, expected));
+    end
+  endfunction
+
+  initial begin
+    wait (cyc == Watchdog);
+    $display("FAIL watchdog expired after %0d cycles", Watchdog);
+    $fatal(1, "watchdog");
+  end
+
+  // ===========================================================================
+  // Memory
+  // ===========================================================================
+
+  logic [7:0] mem[int unsigned];
+
+  function automatic void mem_wr32(int unsigned addr, logic [31:0] data);
+    for (int b = 0; b < 4; b++) mem[addr+b] = data[8*b+:8];
+  endfunction
+
+  function automatic logic [127:0] mem_rd128(int unsigned addr);
+    logic [127:0] d;
+    for (int b = 0; b < 16; b++) d[8*b+:8] = mem.exists(addr + b) ? mem[addr+b] : 8'h00;
+    return d;
+  endfunction
+
+  // ===========================================================================
+  // Descriptors and scoreboard state
+  // ===========================================================================
+
+  typedef struct {
+    int           ring;
+    int unsigned  idx;
+    logic [7:0]   typ;
+    logic [31:0]  cookie;
+    logic [31:0]  word[16];
+    bit           armed;
+    bit           search_ok;
+    bit           dispatched;
+    bit           has_result;
+    shm_cpl_req_t result;
+    int unsigned  fence_snap[3];
+    int unsigned  addr;
+  } desc_t;
+
+  // descriptors are referred to by their position in this table
+  desc_t       descs               [$];
+
+  int          posted              [4]            [$];
+  int          by_addr             [int unsigned];
+  int unsigned posted_total        [4];
+  int unsigned completed           [4];
+  int unsigned committed_total;
+  int unsigned cons_written;
+  int unsigned ring_base           [4];
+  int unsigned ring_log            [4];
+  int unsigned cpl_base;
+  int unsigned cpl_log;
+  int unsigned desc_err_seen;
+  int unsigned cpl_err_seen;
+  int unsigned cpl_err_addr;
+  int          desc_err_ring_q     [$];
+  int unsigned fetch_count         [4];
+  int          fetch_log           [$];
+  int unsigned commit_cycle;
+  int unsigned fetch_cycle;
+  int unsigned records_checked;
+  int unsigned fetch_total;
+  int unsigned desc_err_total;
+  int unsigned irq_rise;
+  bit          irq_last;
+  int unsigned cpl_dat_cycle;
+  bit          cpl_err_flag;
+
+  // ===========================================================================
+  // Descriptor read client model
+  // ===========================================================================
+
+  int          desc_ready_pct = 80;
+  int          desc_lat_min = 2;
+  int          desc_lat_max = 20;
+  bit          desc_gaps = 1'b1;
+
+  typedef struct {
+    logic [31:0] addr;
+    logic [7:0]  tag;
+    int unsigned due;
+  } rd_t;
+
+  rd_t rd_q[$];
+  rd_t rd_cur;
+  bit rd_busy;
+  int rd_beat;
+  int rd_err_beat;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_q.delete();
+      rd_busy = 1'b0;
+      desc_req_ready <= 1'b0;
+      desc_rsp_valid <= 1'b0;
+      desc_rsp       <= '0;
+    end else begin
+      if (desc_req_valid && desc_req_ready) begin
+        rd_t t;
+        int  ring;
+        ring = int'(desc_req.tag[2:1]);
+        check_eq("descriptor read length", 64'(desc_req.len), 64);
+        check_eq("descriptor read alignment", 64'(desc_req.addr[5:0]), 0);
+        t.addr = desc_req.addr;
+        t.tag  = desc_req.tag;
+        t.due  = cyc + 32'($urandom_range(desc_lat_max, desc_lat_min));
+        rd_q.push_back(t);
+        fetch_count[ring]++;
+        fetch_log.push_back(ring);
+        fetch_cycle = cyc;
+        fetch_total++;
+      end
+      desc_req_ready <= ($urandom_range(99) < desc_ready_pct);
+
+      desc_rsp_valid <= 1'b0;
+      if (!rd_busy && rd_q.size() != 0 && rd_q[0].due <= cyc) begin
+        rd_cur = rd_q.pop_front();
+        rd_busy = 1'b1;
+        rd_beat = 0;
+        rd_err_beat = 4;
+        if (by_addr.exists(rd_cur.addr) && descs[by_addr[rd_cur.addr]].armed) begin
+          rd_err_beat = $urandom_range(3);
+        end
+      end
+      if (rd_busy && (!desc_gaps || $urandom_range(3) != 0)) begin
+        desc_rsp_valid <= 1'b1;
+        desc_rsp.data  <= mem_rd128(rd_cur.addr + 32'(16 * rd_beat));
+        desc_rsp.tag   <= rd_cur.tag;
+        desc_rsp.last  <= (rd_beat == 3);
+        desc_rsp.err   <= (rd_beat >= rd_err_beat);
+        rd_beat++;
+        if (rd_beat == 4) rd_busy = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Completion write client model and scoreboard
+  // ===========================================================================
+
+  int cw_ready_pct = 80;
+  int cw_lat_min = 1;
+  int cw_lat_max = 12;
+  int cw_err_pct = 0;
+  bit cw_err_next = 1'b0;
+
+  typedef struct {
+    logic [31:0]  addr;
+    logic [7:0]   tag;
+    logic [127:0] data;
+    int unsigned  due;
+  } wr_t;
+
+  wr_t          cw_addr_q       [$];
+  bit           rewrite_pending;
+  logic [127:0] rewrite_data;
+  wr_t          cw_rsp_q        [$];
+
+  function automatic void check_record(logic [31:0] addr, logic [127:0] d);
+    int                 ring;
+    int unsigned        idx;
+    int unsigned        cap;
+    desc_t              x;
+    int                 xi;
+    logic        [ 7:0] status;
+    logic        [15:0] count;
+    logic        [15:0] skipped;
+    logic        [ 7:0] fail_idx;
+    bit                 cookie_valid;
+
+    cap = 1 << cpl_log;
+    check_eq("record address", 64'(addr), 64'(cpl_base + 16 * (committed_total & (cap - 1))));
+    check_eq("record phase", 64'(d[63]), 64'(~((committed_total >> cpl_log) & 1) & 1));
+    check_eq("record reserved bits", 64'({d[61:50], d[79:72], d[127:120]}), 0);
+
+    ring = int'(d[49:48]);
+    idx  = 32'(d[47:32]);
+    if (posted[ring].size() == 0) begin
+      fail($sformatf("record for ring %0d index %0d with nothing posted", ring, idx));
+      return;
+    end
+    xi = posted[ring].pop_front();
+    x  = descs[xi];
+    check_eq($sformatf("ring %0d record index", ring), 64'(idx), 64'(x.idx[15:0]));
+
+    cookie_valid = 1'b1;
+    count        = '0;
+    skipped      = '0;
+    fail_idx     = 8'hFF;
+    if (x.armed) begin
+      status          = SHM_ST_DESC_ERR;
+      cookie_valid    = 1'b0;
+      descs[xi].armed = 1'b0;
+      desc_err_ring_q.push_back(ring);
+      desc_err_total++;
+    end else if (x.typ == SHM_DESC_NOP) begin
+      status = SHM_ST_OK;
+    end else if (x.typ == SHM_DESC_SEARCH && ring == 0 && x.search_ok) begin
+      if (!x.has_result) begin
+        fail($sformatf("search set %0d completed before its result", x.idx));
+      end
+      status   = x.result.status;
+      count    = x.result.count;
+      skipped  = x.result.skipped;
+      fail_idx = x.result.fail_idx;
+    end else if (x.typ == SHM_DESC_FENCE && ring == 3) begin
+      status = SHM_ST_OK;
+      for (int k = 0; k < 3; k++) begin
+        if (completed[k] < x.fence_snap[k]) begin
+          fail($sformatf(
+               "FENCE %0d done with ring %0d at %0d of %0d", x.idx, k, completed[k], x.fence_snap[k]
+               ));
+        end
+      end
+    end else if ((x.typ == SHM_DESC_PBCH && ring == 1) || (x.typ == SHM_DESC_UCI && ring == 2)) begin
+      status = SHM_ST_UNSUPPORTED;
+    end else begin
+      status = SHM_ST_PARAM_ERR;
+    end
+
+    check_eq($sformatf("ring %0d index %0d status", ring, idx), 64'(d[71:64]), 64'(status));
+    check_eq($sformatf("ring %0d index %0d cookie valid", ring, idx), 64'(d[62]),
+             64'(cookie_valid));
+    check_eq($sformatf("ring %0d index %0d cookie", ring, idx), 64'(d[31:0]),
+             cookie_valid ? 64'(x.cookie) : 0);
+    check_eq($sformatf("ring %0d index %0d count", ring, idx), 64'(d[95:80]), 64'(count));
+    check_eq($sformatf("ring %0d index %0d skipped", ring, idx), 64'(d[111:96]), 64'(skipped));
+    check_eq($sformatf("ring %0d index %0d failing index", ring, idx), 64'(d[119:112]),
+             64'(fail_idx));
+    completed[ring]++;
+    committed_total++;
+    records_checked++;
+  endfunction
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cw_addr_q.delete();
+      cw_rsp_q.delete();
+      rewrite_pending = 1'b0;
+      cw_req_ready <= 1'b0;
+      cw_dat_ready <= 1'b0;
+      cw_rsp_valid <= 1'b0;
+      cw_rsp       <= '0;
+    end else begin
+      if (cw_req_valid && cw_req_ready) begin
+        wr_t t;
+        int unsigned cap;
+        cap = 1 << cpl_log;
+        check_eq("completion write length", 64'(cw_req.len), 16);
+        if (committed_total - cons_written >= cap) begin
+          fail($sformatf(
+               "completion write into a full ring: prod %0d cons %0d", committed_total, cons_written
+               ));
+        end
+        t.addr = cw_req.addr;
+        t.tag  = cw_req.tag;
+        cw_addr_q.push_back(t);
+      end
+      if (cw_dat_valid && cw_dat_ready) begin
+        wr_t t;
+        if (cw_addr_q.size() == 0) begin
+          fail("completion data before its request");
+        end else begin
+          t = cw_addr_q.pop_front();
+          check_eq("completion data last", 64'(cw_dat.last), 1);
+          t.data = cw_dat.data;
+          t.due  = cyc + 32'($urandom_range(cw_lat_max, cw_lat_min));
+          cw_rsp_q.push_back(t);
+          cpl_dat_cycle = cyc;
+        end
+      end
+      cw_req_ready <= ($urandom_range(99) < cw_ready_pct);
+      cw_dat_ready <= ($urandom_range(99) < cw_ready_pct);
+
+      cw_rsp_valid <= 1'b0;
+      if (cw_rsp_q.size() != 0 && cw_rsp_q[0].due <= cyc + 1) begin
+        wr_t t;
+        bit  err;
+        t = cw_rsp_q.pop_front();
+        err = cw_err_next || ($urandom_range(99) < cw_err_pct);
+        cw_err_next = 1'b0;
+        cw_rsp_valid <= 1'b1;
+        cw_rsp.tag   <= t.tag;
+        cw_rsp.err   <= err;
+        // the DUT takes the response at the next edge
+        if (err) begin
+          rewrite_pending = 1'b1;
+          rewrite_data    = t.data;
+          cpl_err_seen++;
+          cpl_err_addr = t.addr;
+          cpl_err_flag = 1'b1;
+        end else begin
+          // the failed record goes out again before any other
+          if (rewrite_pending) begin
+            check_eq("rewritten record, low half", t.data[63:0], rewrite_data[63:0]);
+            check_eq("rewritten record, high half", t.data[127:64], rewrite_data[127:64]);
+            rewrite_pending = 1'b0;
+          end
+          for (int b = 0; b < 16; b++) mem[t.addr+b] = t.data[8*b+:8];
+          check_record(t.addr, t.data);
+          commit_cycle = cyc + 1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Search unit model
+  // ===========================================================================
+
+  int set_ready_pct = 70;
+  bit set_hold = 1'b0;
+  int search_lat_min = 1;
+  int search_lat_max = 40;
+
+  typedef struct {
+    shm_job_id_t job;
+    int          x;
+    int unsigned due;
+  } job_t;
+
+  job_t search_q[$];
+
+  function automatic int next_set();
+    foreach (posted[0][i]) begin
+      if (descs[posted[0][i]].search_ok && !descs[posted[0][i]].armed &&
+          !descs[posted[0][i]].dispatched) begin
+        return posted[0][i];
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void check_set(desc_t x, shm_set_desc_t s);
+    check_eq("set ring", 64'(s.job.ring), 0);
+    check_eq("set candidate address", 64'(s.cand_addr), 64'(x.word[2]));
+    check_eq("set candidate count", 64'(s.cand_count), 64'(x.word[3][7:0]));
+    check_eq("set list", 64'(s.list_log), 64'(x.word[3][9:8]));
+    check_eq("set early exit disable", 64'(s.ee_dis), 64'(x.word[3][12]));
+    check_eq("set metric limit", 64'(s.metric_limit), 64'(x.word[3][31:16]));
+    check_eq("set hit address", 64'(s.hit_addr), 64'(x.word[4]));
+    check_eq("set hit capacity", 64'(s.hit_cap), 64'(x.word[5][15:0]));
+    check_eq("set sizes", 64'(s.size_a), 64'(x.word[6]));
+    for (int i = 0; i < 4; i++) begin
+      check_eq("set size enable", 64'(s.size_en[i]), 64'(x.word[6][8*i+:8] != 0));
+    end
+    check_eq("set RNTI enable", 64'(s.rnti_en), 64'(x.word[7][3:0]));
+    check_eq("set RNTIs", 64'(s.rnti), {x.word[9], x.word[8]});
+  endfunction
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_q.delete();
+      set_ready <= 1'b0;
+      cpl_valid <= 1'b0;
+      cpl_req   <= '0;
+    end else begin
+      bit busy;
+      if (set_valid && set_ready) begin
+        job_t j;
+        j.x = next_set();
+        if (j.x < 0) begin
+          fail("search set with no valid set posted");
+        end else begin
+          check_set(descs[j.x], set_desc);
+          descs[j.x].dispatched = 1'b1;
+          j.job = set_desc.job;
+          j.due = cyc + 32'($urandom_range(search_lat_max, search_lat_min));
+          search_q.push_back(j);
+        end
+      end
+      set_ready <= !set_hold && ($urandom_range(99) < set_ready_pct);
+
+      busy = cpl_valid && !cpl_ready;
+      if (!busy) begin
+        cpl_valid <= 1'b0;
+        if (search_q.size() != 0 && search_q[0].due <= cyc && ($urandom_range(3) != 0)) begin
+          job_t         j;
+          shm_cpl_req_t c;
+          j = search_q.pop_front();
+          c.job = j.job;
+          c.status = shm_status_e'(($urandom_range(3) == 0) ? SHM_ST_OVERFLOW : SHM_ST_OK);
+          c.count = 16'($urandom_range(200));
+          c.skipped = 16'($urandom_range(64));
+          c.fail_idx = 8'($urandom_range(255));
+          descs[j.x].result = c;
+          descs[j.x].has_result = 1'b1;
+          cpl_valid <= 1'b1;
+          cpl_req   <= c;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Engine status and counters
+  // ===========================================================================
+
+  int unsigned eng_cnt[NE][3];
+  int unsigned eng_cnt_next[NE][3];
+  int unsigned eng_snap[NE][3];
+
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      eng_cnt_next[e][0] = eng_cnt[e][0] + 32'(eng_status[e].active);
+      eng_cnt_next[e][1] = eng_cnt[e][1] + 32'(eng_status[e].job_done);
+      eng_cnt_next[e][2] = eng_cnt[e][2] + 32'(eng_status[e].early_exit);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int e = 0; e < NE; e++) begin
+      for (int k = 0; k < 3; k++) eng_cnt[e][k] <= rst_ni ? eng_cnt_next[e][k] : 0;
+      eng_status[e].active     <= ($urandom_range(1) == 1);
+      eng_status[e].job_done   <= ($urandom_range(9) == 0);
+      eng_status[e].early_exit <= ($urandom_range(19) == 0);
+      eng_status[e].slot_free  <= '0;
+      eng_status[e].remaining  <= '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (irq && !irq_last) irq_rise = cyc;
+    irq_last = irq;
+  end
+
+  // ===========================================================================
+  // Reset checks
+  // ===========================================================================
+
+  always @(negedge clk) begin
+    if (!rst_ni) begin
+      if (lite_rsp.aw_ready || lite_rsp.w_ready || lite_rsp.ar_ready || lite_rsp.b_valid ||
+          lite_rsp.r_valid || desc_req_valid || cw_req_valid || cw_dat_valid || set_valid ||
+          irq) begin
+        fail("ready or valid high during reset");
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Register driver
+  // ===========================================================================
+
+  int          r_ready_pct = 70;
+  int          b_ready_pct = 70;
+  int unsigned rd_hs_cycle;
+
+  task automatic bus_read(input logic [31:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp);
+    lite_req.ar_valid <= 1'b1;
+    lite_req.ar.addr  <= addr;
+    lite_req.ar.prot  <= '0;
+    do @(posedge clk); while (!lite_rsp.ar_ready);
+    rd_hs_cycle = cyc;
+    eng_snap    = eng_cnt_next;
+    lite_req.ar_valid <= 1'b0;
+    do begin
+      lite_req.r_ready <= ($urandom_range(99) < r_ready_pct);
+      @(posedge clk);
+    end while (!(lite_rsp.r_valid && lite_req.r_ready));
+    data = lite_rsp.r.data;
+    resp = lite_rsp.r.resp;
+    lite_req.r_ready <= 1'b0;
+  endtask
+
+  task automatic wait_b(input int unsigned later, output logic [1:0] resp);
+    do begin
+      lite_req.b_ready <= ($urandom_range(99) < b_ready_pct);
+      @(posedge clk);
+      if (lite_rsp.b_valid && cyc <= later) fail("B before the later of AW and W");
+    end while (!(lite_rsp.b_valid && lite_req.b_ready));
+    resp = lite_rsp.b_resp;
+    lite_req.b_ready <= 1'b0;
+  endtask
+
+  // mode 0: AW and W together, 1: AW first, 2: W first
+  task automatic bus_write(input logic [31:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           input int mode, input int skew, output logic [1:0] resp);
+    int unsigned aw_cycle;
+    int unsigned w_cycle;
+    fork
+      begin
+        if (mode == 2) repeat (skew) @(posedge clk);
+        lite_req.aw_valid <= 1'b1;
+        lite_req.aw.addr  <= addr;
+        lite_req.aw.prot  <= '0;
+        do @(posedge clk); while (!lite_rsp.aw_ready);
+        aw_cycle = cyc;
+        lite_req.aw_valid <= 1'b0;
+      end
+      begin
+        if (mode == 1) repeat (skew) @(posedge clk);
+        lite_req.w_valid <= 1'b1;
+        lite_req.w.data  <= data;
+        lite_req.w.strb  <= strb;
+        do @(posedge clk); while (!lite_rsp.w_ready);
+        w_cycle = cyc;
+        lite_req.w_valid <= 1'b0;
+      end
+    join
+    wait_b((aw_cycle > w_cycle) ? aw_cycle : w_cycle, resp);
+  endtask
+
+  // Register accesses from the tests are queued to one driver process, which
+  // keeps the generated model small; only the timing tests drive the bus directly.
+  typedef struct {
+    bit          write;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    int          mode;
+    int          skew;
+  } lite_op_t;
+
+  lite_op_t    lite_ops[$];
+  int unsigned lite_issued;
+  int unsigned lite_done;
+  logic [31:0] lite_rdata;
+  logic [1:0]  lite_resp;
+
+  initial begin
+    lite_op_t op;
+    lite_issued = 0;
+    lite_done   = 0;
+    forever begin
+      @(posedge clk);
+      if (lite_ops.size() != 0) begin
+        op = lite_ops.pop_front();
+        if (op.write) bus_write(op.addr, op.data, op.strb, op.mode, op.skew, lite_resp);
+        else bus_read(op.addr, lite_rdata, lite_resp);
+        lite_done++;
+      end
+    end
+  end
+
+  task automatic lite_do(input lite_op_t op, output logic [31:0] data, output logic [1:0] resp);
+    int unsigned id;
+    id = lite_issued;
+    lite_issued++;
+    lite_ops.push_back(op);
+    while (lite_done <= id) @(posedge clk);
+    data = lite_rdata;
+    resp = lite_resp;
+  endtask
+
+  task automatic lite_read(input logic [31:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    lite_op_t op;
+    op = '{write: 1'b0, addr: addr, data: 32'h0, strb: 4'h0, mode: 0, skew: 0};
+    lite_do(op, data, resp);
+  endtask
+
+  task automatic lite_write_mode(input logic [31:0] addr, input logic [31:0] data,
+                                 input logic [3:0] strb, input int mode, input int skew,
+                                 output logic [1:0] resp);
+    lite_op_t    op;
+    logic [31:0] unused;
+    op = '{write: 1'b1, addr: addr, data: data, strb: strb, mode: mode, skew: skew};
+    lite_do(op, unused, resp);
+  endtask
+
+  task automatic wr(input logic [31:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    lite_write_mode(addr, data, 4'hF, $urandom_range(2), $urandom_range(3), resp);
+    check_eq($sformatf("write response at 0x%0h", addr), 64'(resp), 64'(SHM_AXI_OKAY));
+  endtask
+
+  task automatic rd(input logic [31:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    lite_read(addr, data, resp);
+    check_eq($sformatf("read response at 0x%0h", addr), 64'(resp), 64'(SHM_AXI_OKAY));
+  endtask
+
+  task automatic rd_check(input logic [31:0] addr, input logic [31:0] expected);
+    logic [31:0] data;
+    rd(addr, data);
+    check_eq($sformatf("read of 0x%03h", addr), 64'(data), 64'(expected));
+  endtask
+
+  // AW and W handshake exactly at edge h
+  task automatic write_at(input logic [31:0] addr, input logic [31:0] data, input int unsigned h);
+    logic [1:0] resp;
+    if (cyc >= h - 1) fail("write_at scheduled too late");
+    while (cyc != h - 1) @(posedge clk);
+    lite_req.aw_valid <= 1'b1;
+    lite_req.aw.addr  <= addr;
+    lite_req.w_valid  <= 1'b1;
+    lite_req.w.data   <= data;
+    lite_req.w.strb   <= 4'hF;
+    @(posedge clk);
+    if (!(lite_rsp.aw_ready && lite_rsp.w_ready)) fail("write_at not accepted at once");
+    lite_req.aw_valid <= 1'b0;
+    lite_req.w_valid  <= 1'b0;
+    wait_b(cyc, resp);
+  endtask
+
+  task automatic idle_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Software model
+  // ===========================================================================
+
+  function automatic void clear_scoreboard();
+    for (int r = 0; r < 4; r++) begin
+      posted[r].delete();
+      posted_total[r] = 0;
+      completed[r]    = 0;
+      fetch_count[r]  = 0;
+    end
+    by_addr.delete();
+    descs.delete();
+    committed_total = 0;
+    cons_written    = 0;
+    desc_err_ring_q.delete();
+    fetch_log.delete();
+    cpl_err_flag = 1'b0;
+  endfunction
+
+  task automatic setup_rings(int unsigned cpl_size_log);
+    for (int r = 0; r < 4; r++) begin
+      ring_base[r] = 32'h0001_0000 * (r + 1) + 32'h40 * $urandom_range(15);
+      ring_log[r]  = 3 + r % 2;
+      wr(ring_reg(r, RING_BASE), ring_base[r]);
+      wr(ring_reg(r, RING_SIZE), ring_log[r]);
+      wr(ring_reg(r, RING_CTRL), 32'h1);
+    end
+    cpl_base = 32'h0008_0000 + 32'h10 * $urandom_range(255);
+    cpl_log  = cpl_size_log;
+    wr(CPL_BASE, cpl_base);
+    wr(CPL_SIZE, cpl_log);
+    wr(CPL_CTRL, 1);
+    wr(CTRL, 1);
+  endtask
+
+  function automatic int make_desc(int r, logic [7:0] typ, bit bad, bit armed);
+    desc_t x;
+    x.ring   = r;
+    x.idx    = posted_total[r];
+    x.typ    = typ;
+    x.cookie = $urandom();
+    x.armed  = armed;
+    foreach (x.word[i]) x.word[i] = $urandom();
+    x.word[0] = {24'($urandom()), typ};
+    x.word[1] = x.cookie;
+    if (typ == SHM_DESC_SEARCH) begin
+      x.word[2] = $urandom();
+      x.word[2][3:0] = 4'h0;
+      x.word[3] = $urandom();
+      x.word[3][7:0] = 8'($urandom_range(64, 1));
+      x.word[4] = $urandom();
+      x.word[4][3:0] = 4'h0;
+      for (int s = 0; s < 4; s++) begin
+        x.word[6][8*s+:8] = ($urandom_range(3) == 0) ? 8'd0 : 8'($urandom_range(140, 1));
+      end
+      if (x.word[6] == 0) x.word[6][7:0] = 8'd40;
+      x.word[7][3:0] = 4'($urandom_range(15, 1));
+      if (bad) begin
+        case ($urandom_range(
+            6
+        ))
+          0: x.word[3][7:0] = 8'd0;
+          1: x.word[3][7:0] = 8'($urandom_range(255, 65));
+          2: x.word[2][3:0] = 4'($urandom_range(15, 1));
+          3: x.word[4][3:0] = 4'($urandom_range(15, 1));
+          4: x.word[6] = 32'h0;
+          5: x.word[7][3:0] = 4'h0;
+          default: x.word[6][8*$urandom_range(3)+:8] = 8'($urandom_range(255, 141));
+        endcase
+      end
+    end
+    x.search_ok = (typ == SHM_DESC_SEARCH) && (r == 0) && x.word[3][7:0] != 0 &&
+        x.word[3][7:0] <= 64 && x.word[2][3:0] == 0 && x.word[4][3:0] == 0 && x.word[6] != 0 &&
+        x.word[6][7:0] <= 140 && x.word[6][15:8] <= 140 && x.word[6][23:16] <= 140 &&
+        x.word[6][31:24] <= 140 && x.word[7][3:0] != 0;
+    for (int k = 0; k < 3; k++) x.fence_snap[k] = posted_total[k];
+    x.addr = ring_base[r] + 64 * (x.idx & ((1 << ring_log[r]) - 1));
+    descs.push_back(x);
+    return descs.size() - 1;
+  endfunction
+
+  function automatic bit room(int r);
+    return posted[r].size() < (1 << ring_log[r]);
+  endfunction
+
+  // place a descriptor in memory; the doorbell is separate
+  function automatic void place(int id);
+    desc_t x;
+    x = descs[id];
+    for (int w = 0; w < 16; w++) mem_wr32(x.addr + 4 * w, x.word[w]);
+    by_addr[x.addr] = id;
+    posted[x.ring].push_back(id);
+    posted_total[x.ring]++;
+  endfunction
+
+  task automatic post(int r, logic [7:0] typ, bit bad = 0, bit armed = 0);
+    place(make_desc(r, typ, bad, armed));
+  endtask
+
+  task automatic doorbell(int r);
+    wr(ring_reg(r, RING_PROD), posted_total[r] & 32'hFFFF);
+  endtask
+
+  task automatic consume();
+    cons_written = committed_total;
+    wr(CPL_CONS, cons_written & 32'hFFFF);
+  endtask
+
+  function automatic int unsigned outstanding();
+    return posted[0].size() + posted[1].size() + posted[2].size() + posted[3].size();
+  endfunction
+
+  // recover from descriptor and completion errors as software would
+  task automatic service_errors(bit check_regs);
+    logic [31:0] data;
+    while (desc_err_ring_q.size() != 0) begin
+      int r;
+      r = desc_err_ring_q.pop_front();
+      if (check_regs) begin
+        rd_check(ring_reg(r, RING_STAT), 1);
+        rd(ERR_STATUS, data);
+        check_eq("ERR_STATUS.DESC", 64'(data[4+r]), 1);
+      end
+      wr(ERR_STATUS, 32'h10 << r);
+      wr(IRQ_STATUS, 32'h2);
+      wr(ring_reg(r, RING_STAT), 1);
+    end
+    if (cpl_err_flag) begin
+      cpl_err_flag = 1'b0;
+      if (check_regs) begin
+        rd_check(CPL_STAT, 1);
+        rd_check(ERR_ADDR, cpl_err_addr);
+        rd(ERR_STATUS, data);
+        check_eq("ERR_STATUS.CPL_WR", 64'(data[0]), 1);
+      end
+      wr(ERR_STATUS, 32'h1);
+      wr(IRQ_STATUS, 32'h2);
+      wr(CPL_STAT, 1);
+    end
+  endtask
+
+  task automatic drain_body(int unsigned limit);
+    int unsigned start;
+    start = cyc;
+    while (outstanding() != 0 && cyc - start < limit) begin
+      consume();
+      service_errors(1'b0);
+      idle_cycles(4);
+    end
+    consume();
+    if (outstanding() != 0) begin
+      fail($sformatf("drain: %0d descriptors never completed", outstanding()));
+      for (int r = 0; r < 4; r++) begin
+        if (posted[r].size() != 0)
+          $display("  ring %0d next index %0d", r, descs[posted[r][0]].idx);
+      end
+    end
+  endtask
+
+  // drain runs in its own process for the same reason as the register driver
+  int unsigned drain_requests;
+  int unsigned drain_served;
+  int unsigned drain_limit;
+
+  initial begin
+    drain_requests = 0;
+    drain_served   = 0;
+    forever begin
+      @(posedge clk);
+      if (drain_served != drain_requests) begin
+        drain_body(drain_limit);
+        drain_served++;
+      end
+    end
+  end
+
+  task automatic drain(int unsigned limit);
+    drain_limit = limit;
+    drain_requests++;
+    while (drain_served != drain_requests) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic do_reset();
+    rst_ni   <= 1'b0;
+    lite_req <= '0;
+    idle_cycles(3);
+    clear_scoreboard();
+    rst_ni <= 1'b1;
+  endtask
+
+  task automatic test_first_access();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    // the AR goes out in the cycle in which reset ends
+    lite_req.ar_valid <= 1'b1;
+    lite_req.ar.addr  <= ID;
+    @(posedge clk);
+    if (!lite_rsp.ar_ready) fail("AR not accepted in the first cycle after reset");
+    lite_req.ar_valid <= 1'b0;
+    do begin
+      lite_req.r_ready <= 1'b1;
+      @(posedge clk);
+    end while (!lite_rsp.r_valid);
+    lite_req.r_ready <= 1'b0;
+    check_eq("ID in the first cycle", 64'(lite_rsp.r.data), 64'h5348_4D53);
+    resp = lite_rsp.r.resp;
+    check_eq("ID response", 64'(resp), 0);
+    data = 0;
+  endtask
+
+  task automatic test_reset_values();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    rd_check(ID, 32'h5348_4D53);
+    rd_check(BUILD_REG, (BUILD == 0) ? 32'h0008_2002 : 32'h0008_0801);
+    rd_check(CTRL, 0);
+    rd_check(STATUS, 1);
+    rd_check(IRQ_STATUS, 0);
+    rd_check(IRQ_ENABLE, 0);
+    rd_check(COAL_COUNT, 1);
+    rd_check(COAL_TIMER, 0);
+    rd_check(ERR_STATUS, 0);
+    rd_check(ERR_ADDR, 0);
+    for (int r = 0; r < 4; r++) begin
+      rd_check(ring_reg(r, RING_BASE), 0);
+      rd_check(ring_reg(r, RING_SIZE), 1);
+      rd_check(ring_reg(r, RING_PROD), 0);
+      rd_check(ring_reg(r, RING_CONS), 0);
+      rd_check(ring_reg(r, RING_CTRL), 0);
+      rd_check(ring_reg(r, RING_STAT), 0);
+    end
+    rd_check(CPL_BASE, 0);
+    rd_check(CPL_SIZE, 1);
+    rd_check(CPL_PROD, 0);
+    rd_check(CPL_CONS, 0);
+    rd_check(CPL_CTRL, 0);
+    rd_check(CPL_STAT, 0);
+
+    // unmapped offsets answer SLVERR and read zero
+    for (int i = 0; i < 12; i++) begin
+      logic [31:0] a;
+      a = (i == 0) ? 32'h028 : (i == 1) ? 32'h0FC : (i == 2) ? 32'h118 : (i == 3) ? 32'h11C :
+          (i == 4) ? 32'h180 : (i == 5) ? 32'h1E0 : (i == 6) ? 32'h218 : (i == 7) ? 32'h2FC :
+          (i == 8) ? 32'h30C : (i == 9) ? 32'h400 : (i == 10) ? 32'hFFC : 32'h300 + 32'h10 * NE;
+      lite_read(a, data, resp);
+      check_eq($sformatf("unmapped read response at 0x%0h", a), 64'(resp), 64'(SHM_AXI_SLVERR));
+      check_eq($sformatf("unmapped read data at 0x%0h", a), 64'(data), 0);
+      lite_write_mode(a, 32'hFFFF_FFFF, 4'hF, i % 3, 1, resp);
+      check_eq($sformatf("unmapped write response at 0x%0h", a), 64'(resp), 64'(SHM_AXI_SLVERR));
+    end
+
+    // engine counters of the build's engines are mapped
+    for (int e = 0; e < NE; e++) begin
+      for (int k = 0; k < 3; k++) begin
+        lite_read(32'h300 + 32'h10 * e + 4 * k, data, resp);
+        check_eq("engine counter response", 64'(resp), 0);
+        check_eq($sformatf("engine %0d counter %0d", e, k), 64'(data), 64'(eng_snap[e][k]));
+      end
+    end
+  endtask
+
+  task automatic test_read_write();
+    logic [1:0] resp;
+    // read-write fields and reserved bits
+    wr(IRQ_ENABLE, 32'hFFFF_FFFF);
+    rd_check(IRQ_ENABLE, 32'h3);
+    wr(IRQ_ENABLE, 0);
+    wr(COAL_COUNT, 32'hFFFF_ABCD);
+    rd_check(COAL_COUNT, 32'hABCD);
+    wr(COAL_TIMER, 32'hFF12_3456);
+    rd_check(COAL_TIMER, 32'h12_3456);
+    for (int r = 0; r < 4; r++) begin
+      wr(ring_reg(r, RING_BASE), 32'hDEAD_BEEF);
+      rd_check(ring_reg(r, RING_BASE), 32'hDEAD_BEC0);
+      wr(ring_reg(r, RING_SIZE), 32'hF7);
+      rd_check(ring_reg(r, RING_SIZE), 32'h7);
+      wr(ring_reg(r, RING_SIZE), 0);
+      rd_check(ring_reg(r, RING_SIZE), 1);
+      wr(ring_reg(r, RING_CTRL), 32'hFFFF_FF30);
+      rd_check(ring_reg(r, RING_CTRL), 32'h30);
+      // base and size hold while the ring is enabled
+      wr(ring_reg(r, RING_CTRL), 32'h21);
+      wr(ring_reg(r, RING_BASE), 32'h1234_5600);
+      wr(ring_reg(r, RING_SIZE), 5);
+      rd_check(ring_reg(r, RING_BASE), 32'hDEAD_BEC0);
+      rd_check(ring_reg(r, RING_SIZE), 1);
+      wr(ring_reg(r, RING_CTRL), 0);
+      wr(ring_reg(r, RING_BASE), 0);
+      // read-only and W1C registers keep their values
+      wr(ring_reg(r, RING_CONS), 32'hFFFF);
+      rd_check(ring_reg(r, RING_CONS), 0);
+      wr(ring_reg(r, RING_STAT), 1);
+      rd_check(ring_reg(r, RING_STAT), 0);
+    end
+    wr(CPL_BASE, 32'hCAFE_F00D);
+    rd_check(CPL_BASE, 32'hCAFE_F000);
+    wr(CPL_SIZE, 0);
+    rd_check(CPL_SIZE, 1);
+    wr(CPL_CONS, 32'h1_2345);
+    rd_check(CPL_CONS, 32'h2345);
+    wr(CPL_CONS, 0);
+    wr(CPL_CTRL, 1);
+    wr(CPL_BASE, 0);
+    rd_check(CPL_BASE, 32'hCAFE_F000);
+    wr(CPL_CTRL, 0);
+    wr(CPL_BASE, 0);
+    wr(CPL_PROD, 32'h55);
+    rd_check(CPL_PROD, 0);
+    wr(ID, 0);
+    rd_check(ID, 32'h5348_4D53);
+    wr(ERR_ADDR, 32'hFFFF_FFFF);
+    rd_check(ERR_ADDR, 0);
+    wr(IRQ_STATUS, 3);
+    rd_check(IRQ_STATUS, 0);
+
+    // byte strobes
+    wr(COAL_TIMER, 0);
+    lite_write_mode(COAL_TIMER, 32'h00AA_BBCC, 4'b0010, 0, 0, resp);
+    rd_check(COAL_TIMER, 32'h0000_BB00);
+    lite_write_mode(COAL_TIMER, 32'h00DD_EEFF, 4'b0101, 1, 2, resp);
+    rd_check(COAL_TIMER, 32'h00DD_BBFF);
+    lite_write_mode(ring_reg(2, RING_PROD), 32'h0000_1234, 4'b0001, 2, 3, resp);
+    rd_check(ring_reg(2, RING_PROD), 32'h34);
+    lite_write_mode(ring_reg(2, RING_PROD), 32'h0000_5678, 4'b0000, 0, 0, resp);
+    rd_check(ring_reg(2, RING_PROD), 32'h34);
+    wr(ring_reg(2, RING_PROD), 0);
+    wr(COAL_TIMER, 0);
+    wr(COAL_COUNT, 1);
+  endtask
+
+  task automatic test_skew();
+    logic [ 1:0] resp;
+    logic [31:0] value;
+    for (int i = 0; i < 30; i++) begin
+      value = $urandom() & 32'hFF_FFFF;
+      lite_write_mode(COAL_TIMER, value, 4'hF, i % 3, $urandom_range(6), resp);
+      check_eq("skewed write response", 64'(resp), 0);
+      rd_check(COAL_TIMER, value);
+    end
+    wr(COAL_TIMER, 0);
+  endtask
+
+  // a read and a write of one register accepted in the same cycle
+  task automatic test_read_write_same_cycle();
+    logic [31:0] data;
+    wr(COAL_TIMER, 32'h111);
+    lite_req.ar_valid <= 1'b1;
+    lite_req.ar.addr  <= COAL_TIMER;
+    lite_req.aw_valid <= 1'b1;
+    lite_req.aw.addr  <= COAL_TIMER;
+    lite_req.w_valid  <= 1'b1;
+    lite_req.w.data   <= 32'h222;
+    lite_req.w.strb   <= 4'hF;
+    @(posedge clk);
+    if (!(lite_rsp.ar_ready && lite_rsp.aw_ready && lite_rsp.w_ready)) begin
+      fail("read and write not accepted together");
+    end
+    lite_req.ar_valid <= 1'b0;
+    lite_req.aw_valid <= 1'b0;
+    lite_req.w_valid  <= 1'b0;
+    lite_req.r_ready  <= 1'b1;
+    lite_req.b_ready  <= 1'b1;
+    do @(posedge clk); while (!lite_rsp.r_valid);
+    data = lite_rsp.r.data;
+    lite_req.r_ready <= 1'b0;
+    lite_req.b_ready <= 1'b0;
+    check_eq("read beside a write returns the old value", 64'(data), 32'h111);
+    idle_cycles(2);
+    rd_check(COAL_TIMER, 32'h222);
+    wr(COAL_TIMER, 0);
+  endtask
+
+  // counter reads return the value before that cycle's increment
+  task automatic test_counters();
+    logic [31:0] data;
+    for (int i = 0; i < 20; i++) begin
+      int e;
+      int k;
+      e = $urandom_range(NE - 1);
+      k = $urandom_range(2);
+      rd(32'h300 + 32'h10 * e + 4 * k, data);
+      check_eq($sformatf("engine %0d counter %0d", e, k), 64'(data), 64'(eng_snap[e][k]));
+      idle_cycles($urandom_range(40));
+    end
+  endtask
+
+  task automatic test_prefetch();
+    int unsigned prior;
+    set_hold = 1'b1;
+    prior = fetch_count[0];
+    for (int i = 0; i < 4; i++) post(0, SHM_DESC_SEARCH);
+    doorbell(0);
+    idle_cycles(300);
+    check_eq("prefetch depth with the search unit stalled", 64'(fetch_count[0] - prior), 2);
+    rd_check(ring_reg(0, RING_CONS), posted_total[0] - 2);
+    set_hold = 1'b0;
+    drain(20000);
+    check_eq("all search sets fetched", 64'(fetch_count[0] - prior), 4);
+  endtask
+
+  task automatic test_priority();
+    wr(CTRL, 0);
+    fetch_log.delete();
+    wr(ring_reg(0, RING_CTRL), 32'h01);
+    wr(ring_reg(1, RING_CTRL), 32'h11);
+    wr(ring_reg(2, RING_CTRL), 32'h31);
+    wr(ring_reg(3, RING_CTRL), 32'h11);
+    for (int r = 0; r < 4; r++) begin
+      for (int i = 0; i < 4; i++) post(r, SHM_DESC_NOP);
+      doorbell(r);
+    end
+    desc_lat_min   = 60;
+    desc_lat_max   = 60;
+    desc_ready_pct = 100;
+    wr(CTRL, 1);
+    idle_cycles(40);
+    // ring 2 fills its two slots, then rings 1 and 3 take turns, ring 0 waits
+    if (fetch_log.size() < 6) begin
+      fail($sformatf("priority: only %0d fetches", fetch_log.size()));
+    end else begin
+      check_eq("priority fetch 0", 64'(fetch_log[0]), 2);
+      check_eq("priority fetch 1", 64'(fetch_log[1]), 2);
+      check_eq("round robin fetch 2 and 3", 64'(fetch_log[2] + fetch_log[3]), 4);
+      check_eq("round robin alternates", 64'(fetch_log[2] != fetch_log[3]), 1);
+      check_eq("round robin fetch 4 and 5", 64'(fetch_log[4] + fetch_log[5]), 4);
+      check_eq("round robin alternates again", 64'(fetch_log[4] != fetch_log[5]), 1);
+      check_eq("low priority waits", 64'(fetch_log.size() == 6 ? 1 : fetch_log[6] == 0), 1);
+    end
+    desc_lat_min   = 2;
+    desc_lat_max   = 20;
+    desc_ready_pct = 80;
+    drain(20000);
+    for (int r = 0; r < 4; r++) wr(ring_reg(r, RING_CTRL), 32'h1);
+  endtask
+
+  task automatic test_wrap_full();
+    int unsigned prior;
+    // small completion ring, several wraps
+    wr(CPL_CTRL, 0);
+    cpl_log = 1;
+    wr(CPL_SIZE, cpl_log);
+    wr(CPL_CTRL, 1);
+    for (int n = 0; n < 5; n++) begin
+      for (int i = 0; i < 3; i++) post(n % 4, SHM_DESC_NOP);
+      doorbell(n % 4);
+      drain(20000);
+    end
+
+    // full ring: exactly two records, then nothing until CPL_CONS moves
+    consume();
+    prior = committed_total;
+    for (int i = 0; i < 6; i++) post(3, SHM_DESC_NOP);
+    doorbell(3);
+    idle_cycles(500);
+    check_eq("records written into a full ring", 64'(committed_total - prior), 2);
+    rd_check(CPL_PROD, (prior + 2) & 32'hFFFF);
+    drain(20000);
+    check_eq("records after the ring drained", 64'(committed_total - prior), 6);
+    wr(CPL_CTRL, 0);
+    cpl_log = 4;
+    wr(CPL_SIZE, cpl_log);
+    wr(CPL_CTRL, 1);
+  endtask
+
+  task automatic test_desc_error();
+    logic [31:0] data;
+    int unsigned failed;
+    // the third of six descriptors fails while later ones are in flight
+    failed = posted_total[1] + 2;
+    for (int i = 0; i < 6; i++) post(1, (i % 2) ? SHM_DESC_NOP : SHM_DESC_PBCH, 0, i == 2);
+    doorbell(1);
+    wait (desc_err_ring_q.size() != 0);
+    idle_cycles(5);
+    void'(desc_err_ring_q.pop_front());
+    rd_check(ring_reg(1, RING_STAT), 1);
+    rd_check(ring_reg(1, RING_CONS), (failed + 1) & 32'hFFFF);
+    rd(ERR_STATUS, data);
+    check_eq("ERR_STATUS after descriptor error", 64'(data), 32'h20);
+    rd(IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.ERR after descriptor error", 64'(data[1]), 1);
+    idle_cycles(200);
+    check_eq("ring 1 stopped after its error", 64'(completed[1]), 64'(failed + 1));
+    wr(ERR_STATUS, 32'h20);
+    wr(IRQ_STATUS, 2);
+    rd_check(ERR_STATUS, 0);
+    rd(IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.ERR cleared", 64'(data[1]), 0);
+    wr(ring_reg(1, RING_STAT), 1);
+    rd_check(ring_reg(1, RING_STAT), 0);
+    drain(20000);
+  endtask
+
+  task automatic test_cpl_error();
+    logic [31:0] data;
+    int unsigned prior;
+    prior = committed_total;
+    cw_err_next = 1'b1;
+    for (int i = 0; i < 3; i++) post(3, SHM_DESC_NOP);
+    doorbell(3);
+    wait (cpl_err_flag);
+    idle_cycles(300);
+    check_eq("no record while the completion ring is stopped", 64'(committed_total), 64'(prior));
+    rd_check(CPL_STAT, 1);
+    rd_check(ERR_ADDR, cpl_err_addr);
+    rd_check(ERR_STATUS, 1);
+    rd(IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.ERR after completion error", 64'(data[1]), 1);
+    rd_check(CPL_PROD, prior & 32'hFFFF);
+    cpl_err_flag = 1'b0;
+    wr(ERR_STATUS, 1);
+    wr(IRQ_STATUS, 2);
+    wr(CPL_STAT, 1);
+    // the failed record is written again, to the same address
+    wait (committed_total != prior);
+    check_eq("rewrite address", 64'(cpl_err_addr),
+             64'(cpl_base + 16 * (prior & ((1 << cpl_log) - 1))));
+    drain(20000);
+  endtask
+
+  task automatic test_fence();
+    int unsigned fence_before;
+    // ring 0 holds a set that has not been fetched when the FENCE is read
+    wr(ring_reg(0, RING_CTRL), 0);
+    post(0, SHM_DESC_SEARCH);
+    doorbell(0);
+    fence_before = completed[3];
+    post(3, SHM_DESC_FENCE);
+    post(3, SHM_DESC_NOP);
+    doorbell(3);
+    idle_cycles(400);
+    check_eq("FENCE waits for the unfetched set", 64'(completed[3]), 64'(fence_before));
+    wr(ring_reg(0, RING_CTRL), 1);
+    drain(20000);
+    check_eq("FENCE and NOP done", 64'(completed[3]), 64'(fence_before + 2));
+
+    // a FENCE on the wrong ring is a parameter error
+    post(2, SHM_DESC_FENCE);
+    doorbell(2);
+    drain(20000);
+  endtask
+
+  task automatic test_types();
+    // every type on every ring, good and bad search sets
+    for (int r = 0; r < 4; r++) begin
+      post(r, SHM_DESC_SEARCH);
+      post(r, SHM_DESC_PBCH);
+      post(r, SHM_DESC_UCI);
+      post(r, SHM_DESC_NOP);
+      post(r, 8'h7E);
+      post(r, SHM_DESC_SEARCH, 1);
+      if (r == 3) post(r, SHM_DESC_FENCE);
+      doorbell(r);
+    end
+    drain(40000);
+  endtask
+
+  task automatic test_coalescing();
+    int unsigned start;
+    int unsigned rise;
+    wr(IRQ_STATUS, 3);
+    wr(IRQ_ENABLE, 1);
+    // by count: the third completion raises the interrupt
+    wr(COAL_COUNT, 3);
+    wr(COAL_TIMER, 0);
+    for (int i = 0; i < 2; i++) post(3, SHM_DESC_NOP);
+    doorbell(3);
+    drain(20000);
+    idle_cycles(50);
+    if (irq) fail("interrupt after two of three completions");
+    rd_check(IRQ_STATUS, 0);
+    post(3, SHM_DESC_NOP);
+    doorbell(3);
+    drain(20000);
+    idle_cycles(2);
+    check_eq("count interrupt cycle", 64'(irq_rise), 64'(commit_cycle + 1));
+    wr(IRQ_STATUS, 1);
+    if (irq) fail("interrupt still high after W1C");
+
+    // by timer: 64 cycles after the oldest completion
+    wr(COAL_COUNT, 100);
+    wr(COAL_TIMER, 64);
+    post(2, SHM_DESC_NOP);
+    doorbell(2);
+    drain(20000);
+    start = commit_cycle;
+    while (!irq && cyc < start + 200) @(posedge clk);
+    idle_cycles(2);
+    rise = irq_rise;
+    check_eq("timer interrupt cycle", 64'(rise), 64'(start + 65));
+    wr(IRQ_STATUS, 1);
+
+    // COAL_COUNT of 0 acts as 1
+    wr(COAL_COUNT, 0);
+    wr(COAL_TIMER, 0);
+    post(2, SHM_DESC_NOP);
+    doorbell(2);
+    drain(20000);
+    idle_cycles(2);
+    check_eq("count of 0 acts as 1", 64'(irq), 1);
+    wr(IRQ_STATUS, 1);
+    wr(IRQ_ENABLE, 0);
+    wr(COAL_COUNT, 1);
+  endtask
+
+  // W1C or restart in the very cycle of a hardware set
+  task automatic test_set_beats_clear();
+    int unsigned h;
+    // IRQ_STATUS.CPL: timer fires at commit + T, the clear lands in the same cycle
+    wr(IRQ_STATUS, 3);
+    wr(COAL_COUNT, 100);
+    wr(COAL_TIMER, 40);
+    post(3, SHM_DESC_NOP);
+    doorbell(3);
+    while (outstanding() != 0) @(posedge clk);
+    h = commit_cycle + 40 - 1;
+    write_at(IRQ_STATUS, 1, h);
+    rd_check(IRQ_STATUS, 1);
+    wr(IRQ_STATUS, 1);
+    rd_check(IRQ_STATUS, 0);
+    wr(COAL_TIMER, 0);
+    wr(COAL_COUNT, 1);
+    drain(20000);
+    wr(IRQ_STATUS, 1);
+
+    // ERR_STATUS.CPL_WR, IRQ_STATUS.ERR and CPL_STAT: error response in the clear cycle
+    cw_lat_min   = 8;
+    cw_lat_max   = 8;
+    cw_ready_pct = 100;
+    for (int reg_sel = 0; reg_sel < 3; reg_sel++) begin
+      int unsigned dat;
+      logic [31:0] target;
+      logic [31:0] value;
+      wr(IRQ_STATUS, 3);
+      target = (reg_sel == 0) ? ERR_STATUS : (reg_sel == 1) ? IRQ_STATUS : CPL_STAT;
+      value = (reg_sel == 0) ? 32'h1 : (reg_sel == 1) ? 32'h2 : 32'h1;
+      cw_err_next = 1'b1;
+      dat = cpl_dat_cycle;
+      post(3, SHM_DESC_NOP);
+      doorbell(3);
+      while (cpl_dat_cycle == dat) @(posedge clk);
+      // the response is taken at edge dat + 8, the clear must land there too
+      h = cpl_dat_cycle + 8 - 1;
+      write_at(target, value, h);
+      rd_check(target, value);
+      cpl_err_flag = 1'b0;
+      wr(ERR_STATUS, 1);
+      wr(IRQ_STATUS, 2);
+      wr(CPL_STAT, 1);
+      drain(20000);
+    end
+    cw_lat_min = 1;
+    cw_lat_max = 12;
+    cw_ready_pct = 80;
+
+    // RING_STAT restart or ERR_STATUS.DESC clear in the cycle of a new descriptor error
+    desc_lat_min = 10;
+    desc_lat_max = 10;
+    desc_gaps = 1'b0;
+    desc_ready_pct = 100;
+    for (int reg_sel = 0; reg_sel < 2; reg_sel++) begin
+      int unsigned n;
+      logic [31:0] target;
+      logic [31:0] value;
+      target = (reg_sel == 0) ? ring_reg(2, RING_STAT) : ERR_STATUS;
+      value = (reg_sel == 0) ? 32'h1 : 32'h40;
+      n = fetch_log.size();
+      post(2, SHM_DESC_NOP, 0, 1);
+      doorbell(2);
+      while (fetch_log.size() == n) @(posedge clk);
+      // request taken at edge q, beats at q + 11 to q + 14, error handled one edge later
+      h = fetch_cycle + 10 + 4;
+      write_at(target, value, h);
+      rd_check(target, value);
+      wait (desc_err_ring_q.size() != 0);
+      service_errors(1'b1);
+      drain(20000);
+    end
+    desc_lat_min = 2;
+    desc_lat_max = 20;
+    desc_gaps = 1'b1;
+    desc_ready_pct = 80;
+  endtask
+
+  // clearing EN with a fetch in flight lets that descriptor finish
+  task automatic test_disable_in_flight();
+    int unsigned first;
+    int unsigned done_before;
+    int unsigned fetched;
+    desc_lat_min = 50;
+    desc_lat_max = 50;
+    for (int global_en = 0; global_en < 2; global_en++) begin
+      first = fetch_count[1];
+      done_before = completed[1];
+      for (int i = 0; i < 4; i++) post(1, SHM_DESC_NOP);
+      doorbell(1);
+      while (fetch_count[1] == first) @(posedge clk);
+      if (global_en == 1) wr(CTRL, 0);
+      else wr(ring_reg(1, RING_CTRL), 0);
+      fetched = fetch_count[1];
+      idle_cycles(300);
+      check_eq("no fetch after EN cleared", 64'(fetch_count[1]), 64'(fetched));
+      check_eq("fetched descriptors completed", 64'(completed[1] - done_before),
+               64'(fetched - first));
+      wr(CTRL, 1);
+      wr(ring_reg(1, RING_CTRL), 1);
+      drain(20000);
+    end
+    desc_lat_min = 2;
+    desc_lat_max = 20;
+  endtask
+
+  task automatic test_random(int unsigned steps, int err_pct);
+    logic [31:0] data;
+    cw_err_pct = err_pct;
+    for (int unsigned s = 0; s < steps; s++) begin
+      int r;
+      int n;
+      r = $urandom_range(3);
+      n = $urandom_range(3, 1);
+      for (int i = 0; i < n && room(r); i++) begin
+        int t;
+        logic [7:0] typ;
+        t = $urandom_range(9);
+        case (r)
+          0: typ = (t < 7) ? SHM_DESC_SEARCH : (t < 9) ? SHM_DESC_NOP : SHM_DESC_FENCE;
+          1: typ = (t < 6) ? SHM_DESC_PBCH : (t < 9) ? SHM_DESC_NOP : SHM_DESC_SEARCH;
+          2: typ = (t < 6) ? SHM_DESC_UCI : (t < 9) ? SHM_DESC_NOP : 8'h00;
+          default: typ = (t < 5) ? SHM_DESC_NOP : (t < 9) ? SHM_DESC_FENCE : SHM_DESC_UCI;
+        endcase
+        post(r, typ, $urandom_range(9) == 0, ($urandom_range(99) < err_pct));
+      end
+      doorbell(r);
+      if ($urandom_range(2) == 0) consume();
+      if ($urandom_range(15) == 0) begin
+        wr(ring_reg($urandom_range(3), RING_CTRL), 32'h1 | ($urandom_range(3) << 4));
+      end
+      if ($urandom_range(7) == 0) begin
+        int e;
+        int k;
+        e = $urandom_range(NE - 1);
+        k = $urandom_range(2);
+        rd(32'h300 + 32'h10 * e + 4 * k, data);
+        check_eq("engine counter in traffic", 64'(data), 64'(eng_snap[e][k]));
+      end
+      service_errors(1'b1);
+      idle_cycles($urandom_range(30));
+    end
+    drain(200000);
+    cw_err_pct = 0;
+    service_errors(1'b0);
+  endtask
+
+  // reset with traffic and a held read, then an access in the first cycle
+  task automatic test_reset_in_traffic();
+    for (int r = 0; r < 4; r++) begin
+      for (int i = 0; i < 3 && room(r); i++) post(r, (r == 0) ? SHM_DESC_SEARCH : SHM_DESC_NOP);
+      doorbell(r);
+    end
+    lite_req.ar_valid <= 1'b1;
+    lite_req.ar.addr  <= CPL_PROD;
+    lite_req.r_ready  <= 1'b0;
+    idle_cycles(25);
+    #2 rst_ni = 1'b0;
+    lite_req <= '0;
+    idle_cycles(4);
+    clear_scoreboard();
+    rst_ni <= 1'b1;
+    test_first_access();
+    test_reset_values();
+    setup_rings(4);
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    rst_ni   = 1'b0;
+    lite_req = '0;
+    errors   = 0;
+    cyc      = 0;
+    clear_scoreboard();
+    idle_cycles(5);
+    rst_ni <= 1'b1;
+
+    $display("[%0d] first access after reset", cyc);
+    test_first_access();
+    $display("[%0d] reset values", cyc);
+    test_reset_values();
+    $display("[%0d] read and write", cyc);
+    test_read_write();
+    test_skew();
+    test_read_write_same_cycle();
+    test_counters();
+
+    setup_rings(4);
+    $display("[%0d] descriptor types", cyc);
+    test_types();
+    $display("[%0d] prefetch", cyc);
+    test_prefetch();
+    $display("[%0d] priority", cyc);
+    test_priority();
+    $display("[%0d] completion ring wrap and full", cyc);
+    test_wrap_full();
+    $display("[%0d] descriptor read error", cyc);
+    test_desc_error();
+    $display("[%0d] completion write error", cyc);
+    test_cpl_error();
+    $display("[%0d] fence", cyc);
+    test_fence();
+    $display("[%0d] coalescing", cyc);
+    test_coalescing();
+    $display("[%0d] same-cycle set and clear", cyc);
+    test_set_beats_clear();
+    $display("[%0d] disable in flight", cyc);
+    test_disable_in_flight();
+    $display("[%0d] random traffic", cyc);
+    test_random(400, 0);
+    $display("[%0d] random traffic with errors", cyc);
+    test_random(400, 4);
+    $display("[%0d] reset in traffic", cyc);
+    test_reset_in_traffic();
+    test_random(100, 2);
+    idle_cycles(20);
+    rd_check(STATUS, 1);
+
+    $display("records %0d, fetches %0d, descriptor errors %0d, completion errors %0d",
+             records_checked, fetch_total, desc_err_total, cpl_err_seen);
+    if (records_checked < 1000 || desc_err_total < 3 || cpl_err_seen < 3) begin
+      fail("too little traffic to mean anything");
+    end
+
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL %0d errors", errors);
+      $fatal(1, "tb_regs failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,290 @@
+// =============================================================================
+// shm_regs.sv
+// Registers, descriptor rings, job tracker and completions
+// =============================================================================
+
+module shm_regs
+  import shm_pkg::*;
+#(
+    parameter shm_cfg_t CFG        = SHM_CFG_LARGE,
+    parameter type      lite_req_t = shm_lite_req_t,
+    parameter type      lite_rsp_t = shm_lite_rsp_t
+) (
+    input  logic            clk,
+    input  logic            rst_ni,
+    // register slave
+    input  lite_req_t       lite_req_i,
+    output lite_rsp_t       lite_rsp_o,
+    output logic            irq_o,
+    // descriptor reads
+    output logic            desc_rd_req_valid_o,
+    input  logic            desc_rd_req_ready_i,
+    output shm_dma_rd_req_t desc_rd_req_o,
+    input  logic            desc_rd_rsp_valid_i,
+    input  shm_dma_rd_rsp_t desc_rd_rsp_i,
+    // completion record writes
+    output logic            cpl_wr_req_valid_o,
+    input  logic            cpl_wr_req_ready_i,
+    output shm_dma_wr_req_t cpl_wr_req_o,
+    output logic            cpl_wr_dat_valid_o,
+    input  logic            cpl_wr_dat_ready_i,
+    output shm_dma_wr_dat_t cpl_wr_dat_o,
+    input  logic            cpl_wr_rsp_valid_i,
+    input  shm_dma_wr_rsp_t cpl_wr_rsp_i,
+    // search unit
+    output logic            set_valid_o,
+    input  logic            set_ready_i,
+    output shm_set_desc_t   set_o,
+    input  logic            cpl_valid_i,
+    output logic            cpl_ready_o,
+    input  shm_cpl_req_t    cpl_i,
+    // engines
+    input  shm_eng_status_t eng_status_i       [CFG.num_engines]
+);
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+
+  logic        wr_en;
+  logic [11:2] wr_addr;
+  logic [31:0] wr_data;
+  logic [ 3:0] wr_strb;
+  logic        wr_err;
+  logic        rd_en;
+  logic [11:2] rd_addr;
+  logic [31:0] rd_data;
+  logic        rd_err;
+
+  shm_regs_lite #(
+      .CFG       (CFG),
+      .lite_req_t(lite_req_t),
+      .lite_rsp_t(lite_rsp_t)
+  ) u_lite (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .lite_req_i(lite_req_i),
+      .lite_rsp_o(lite_rsp_o),
+      .wr_en_o   (wr_en),
+      .wr_addr_o (wr_addr),
+      .wr_data_o (wr_data),
+      .wr_strb_o (wr_strb),
+      .wr_err_i  (wr_err),
+      .rd_en_o   (rd_en),
+      .rd_addr_o (rd_addr),
+      .rd_data_i (rd_data),
+      .rd_err_i  (rd_err)
+  );
+
+  // the register file reads without side effects, so the strobe is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_rd_en;
+  assign unused_rd_en = rd_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Register file
+  // ===========================================================================
+
+  logic [SHM_RINGS-1:0]       ring_active;
+  logic [SHM_RINGS-1:0][25:0] ring_base;
+  logic [SHM_RINGS-1:0][ 3:0] ring_size;
+  logic [SHM_RINGS-1:0][15:0] ring_prod;
+  logic [SHM_RINGS-1:0][ 1:0] ring_prio;
+  logic [SHM_RINGS-1:0][15:0] ring_cons;
+  logic [SHM_RINGS-1:0]       desc_err;
+  // ring 3 completions gate no FENCE
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SHM_RINGS-1:0][15:0] done_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SHM_RINGS-1:0]       ring_idle;
+
+  logic [         27:0]       cpl_base;
+  logic [          3:0]       cpl_size;
+  logic [         15:0]       cpl_cons;
+  logic                       cpl_active;
+  logic [         15:0]       cpl_prod;
+  logic                       cpl_commit;
+  logic                       cpl_err;
+  logic [         31:0]       cpl_err_addr;
+  logic                       fetch_idle;
+  logic                       cplw_idle;
+  logic                       idle;
+
+  assign idle = (&ring_idle) & fetch_idle & cplw_idle;
+
+  shm_regs_csr #(
+      .CFG(CFG)
+  ) u_csr (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .wr_en_i       (wr_en),
+      .wr_addr_i     (wr_addr),
+      .wr_data_i     (wr_data),
+      .wr_strb_i     (wr_strb),
+      .wr_err_o      (wr_err),
+      .rd_addr_i     (rd_addr),
+      .rd_data_o     (rd_data),
+      .rd_err_o      (rd_err),
+      .ring_active_o (ring_active),
+      .ring_base_o   (ring_base),
+      .ring_size_o   (ring_size),
+      .ring_prod_o   (ring_prod),
+      .ring_prio_o   (ring_prio),
+      .ring_cons_i   (ring_cons),
+      .desc_err_i    (desc_err),
+      .cpl_base_o    (cpl_base),
+      .cpl_size_o    (cpl_size),
+      .cpl_cons_o    (cpl_cons),
+      .cpl_active_o  (cpl_active),
+      .cpl_prod_i    (cpl_prod),
+      .cpl_commit_i  (cpl_commit),
+      .cpl_err_i     (cpl_err),
+      .cpl_err_addr_i(cpl_err_addr),
+      .idle_i        (idle),
+      .eng_status_i  (eng_status_i),
+      .irq_o         (irq_o)
+  );
+
+  // ===========================================================================
+  // Descriptor fetch
+  // ===========================================================================
+
+  logic            [SHM_RINGS-1:0]       fetch_valid;
+  logic            [SHM_RINGS-1:0][31:0] fetch_addr;
+  logic            [SHM_RINGS-1:0]       fetch_slot;
+  logic            [SHM_RINGS-1:0]       fetch_grant;
+  logic            [SHM_RINGS-1:0]       beat_valid;
+  logic                                  beat_slot;
+  shm_dma_rd_rsp_t                       beat;
+
+  shm_regs_fetch #(
+      .CFG(CFG)
+  ) u_fetch (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .fetch_valid_i      (fetch_valid),
+      .fetch_addr_i       (fetch_addr),
+      .fetch_slot_i       (fetch_slot),
+      .prio_i             (ring_prio),
+      .fetch_grant_o      (fetch_grant),
+      .desc_rd_req_valid_o(desc_rd_req_valid_o),
+      .desc_rd_req_ready_i(desc_rd_req_ready_i),
+      .desc_rd_req_o      (desc_rd_req_o),
+      .desc_rd_rsp_valid_i(desc_rd_rsp_valid_i),
+      .desc_rd_rsp_i      (desc_rd_rsp_i),
+      .beat_valid_o       (beat_valid),
+      .beat_slot_o        (beat_slot),
+      .beat_o             (beat),
+      .idle_o             (fetch_idle)
+  );
+
+  // ===========================================================================
+  // Rings and job tracker
+  // ===========================================================================
+
+  logic          [SHM_RINGS-1:0]        head_valid;
+  logic          [SHM_RINGS-1:0][127:0] head_record;
+  logic          [SHM_RINGS-1:0]        head_pop;
+  logic          [SHM_RINGS-1:0]        result_valid;
+
+  // only ring 0 carries search sets; the other rings tie their set ports off
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [SHM_RINGS-1:0]        ring_set_valid;
+  shm_set_desc_t [SHM_RINGS-1:0]        ring_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Results are taken in any cycle: each one lands in its own tracker entry.
+  assign cpl_ready_o = 1'b1;
+
+  for (genvar r = 0; r < SHM_RINGS; r++) begin : g_ring
+    assign result_valid[r] = cpl_valid_i && (cpl_i.job.ring == SHM_RING_W'(r));
+
+    shm_regs_ring #(
+        .CFG (CFG),
+        .RING(r)
+    ) u_ring (
+        .clk           (clk),
+        .rst_ni        (rst_ni),
+        .active_i      (ring_active[r]),
+        .base_i        (ring_base[r]),
+        .size_i        (ring_size[r]),
+        .prod_i        (ring_prod[r]),
+        .cons_o        (ring_cons[r]),
+        .fetch_valid_o (fetch_valid[r]),
+        .fetch_addr_o  (fetch_addr[r]),
+        .fetch_slot_o  (fetch_slot[r]),
+        .fetch_grant_i (fetch_grant[r]),
+        .beat_valid_i  (beat_valid[r]),
+        .beat_slot_i   (beat_slot),
+        .beat_i        (beat),
+        .set_valid_o   (ring_set_valid[r]),
+        .set_ready_i   ((r == SHM_RING_SEARCH) ? set_ready_i : 1'b0),
+        .set_o         (ring_set[r]),
+        .result_valid_i(result_valid[r]),
+        .result_i      (cpl_i),
+        .fence_prod_i  (ring_prod[2:0]),
+        .fence_done_i  (done_idx[2:0]),
+        .done_idx_o    (done_idx[r]),
+        .head_valid_o  (head_valid[r]),
+        .head_record_o (head_record[r]),
+        .head_pop_i    (head_pop[r]),
+        .desc_err_o    (desc_err[r]),
+        .idle_o        (ring_idle[r])
+    );
+  end
+
+  assign set_valid_o = ring_set_valid[SHM_RING_SEARCH];
+  assign set_o       = ring_set[SHM_RING_SEARCH];
+
+  // ===========================================================================
+  // Completion ring
+  // ===========================================================================
+
+  shm_regs_cplw #(
+      .CFG(CFG)
+  ) u_cplw (
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .head_valid_i      (head_valid),
+      .head_record_i     (head_record),
+      .head_pop_o        (head_pop),
+      .cpl_base_i        (cpl_base),
+      .cpl_size_i        (cpl_size),
+      .cpl_cons_i        (cpl_cons),
+      .cpl_active_i      (cpl_active),
+      .cpl_prod_o        (cpl_prod),
+      .commit_o          (cpl_commit),
+      .err_o             (cpl_err),
+      .err_addr_o        (cpl_err_addr),
+      .cpl_wr_req_valid_o(cpl_wr_req_valid_o),
+      .cpl_wr_req_ready_i(cpl_wr_req_ready_i),
+      .cpl_wr_req_o      (cpl_wr_req_o),
+      .cpl_wr_dat_valid_o(cpl_wr_dat_valid_o),
+      .cpl_wr_dat_ready_i(cpl_wr_dat_ready_i),
+      .cpl_wr_dat_o      (cpl_wr_dat_o),
+      .cpl_wr_rsp_valid_i(cpl_wr_rsp_valid_i),
+      .cpl_wr_rsp_i      (cpl_wr_rsp_i),
+      .idle_o            (cplw_idle)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  set_held :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      set_valid_o && !set_ready_i |=> set_valid_o && $stable(
+      set_o
+  ));
+
+  set_from_search_ring :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      set_valid_o |-> set_o.job.ring == SHM_RING_W'(SHM_RING_SEARCH));
+
+  only_search_ring_sets :
+  assert property (@(posedge clk) disable iff (!rst_ni) ring_set_valid[SHM_RINGS-1:1] == '0);
+`endif
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/pkg/shm_pkg.sv

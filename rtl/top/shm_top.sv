@@ -1,0 +1,261 @@
+// =============================================================================
+// shm_top.sv
+// Polar codec subsystem top level
+// =============================================================================
+
+module shm_top
+  import shm_pkg::*;
+#(
+    parameter shm_cfg_t CFG        = SHM_CFG_LARGE,
+    parameter type      axi_req_t  = shm_axi_req_t,
+    parameter type      axi_rsp_t  = shm_axi_rsp_t,
+    parameter type      lite_req_t = shm_lite_req_t,
+    parameter type      lite_rsp_t = shm_lite_rsp_t
+) (
+    input  logic      clk,
+    input  logic      rst_ni,
+    output axi_req_t  axi_req_o,
+    input  axi_rsp_t  axi_rsp_i,
+    input  lite_req_t lite_req_i,
+    output lite_rsp_t lite_rsp_o,
+    output logic      irq_o
+);
+
+  localparam int unsigned NE = CFG.num_engines;
+
+  // ===========================================================================
+  // DMA client buses
+  // ===========================================================================
+
+  logic            rd_req_valid [SHM_RD_CLIENTS];
+  logic            rd_req_ready [SHM_RD_CLIENTS];
+  shm_dma_rd_req_t rd_req       [SHM_RD_CLIENTS];
+  logic            rd_rsp_valid [SHM_RD_CLIENTS];
+  shm_dma_rd_rsp_t rd_rsp       [SHM_RD_CLIENTS];
+
+  logic            wr_req_valid [SHM_WR_CLIENTS];
+  logic            wr_req_ready [SHM_WR_CLIENTS];
+  shm_dma_wr_req_t wr_req       [SHM_WR_CLIENTS];
+  logic            wr_dat_valid [SHM_WR_CLIENTS];
+  logic            wr_dat_ready [SHM_WR_CLIENTS];
+  shm_dma_wr_dat_t wr_dat       [SHM_WR_CLIENTS];
+  logic            wr_rsp_valid [SHM_WR_CLIENTS];
+  shm_dma_wr_rsp_t wr_rsp       [SHM_WR_CLIENTS];
+
+  // encode payload reads, PBCH results and coded bits have no client in this build
+  assign rd_req_valid[SHM_RD_PAYLOAD] = 1'b0;
+  assign rd_req[SHM_RD_PAYLOAD]       = '0;
+  assign wr_req_valid[SHM_WR_PBCH]    = 1'b0;
+  assign wr_req[SHM_WR_PBCH]          = '0;
+  assign wr_dat_valid[SHM_WR_PBCH]    = 1'b0;
+  assign wr_dat[SHM_WR_PBCH]          = '0;
+  assign wr_req_valid[SHM_WR_CODED]   = 1'b0;
+  assign wr_req[SHM_WR_CODED]         = '0;
+  assign wr_dat_valid[SHM_WR_CODED]   = 1'b0;
+  assign wr_dat[SHM_WR_CODED]         = '0;
+
+  // ===========================================================================
+  // Unit buses
+  // ===========================================================================
+
+  logic            set_valid;
+  logic            set_ready;
+  shm_set_desc_t   set_desc;
+
+  logic            cpl_valid;
+  logic            cpl_ready;
+  shm_cpl_req_t    cpl_req;
+
+  logic            job_valid    [NE];
+  logic            job_ready    [NE];
+  shm_slot_job_t   job          [NE];
+  logic            res_valid    [NE];
+  logic            res_ready    [NE];
+  shm_dec_result_t res          [NE];
+  shm_eng_status_t eng_status   [NE];
+
+  logic            cons_req_valid;
+  logic            cons_req_ready;
+  shm_cons_req_t   cons_req;
+  logic            cons_wr_valid;
+  shm_cons_wr_t    cons_wr;
+  // no encoder in this build, so nothing offers encode requests
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            enc_req_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic            rrec_req_valid;
+  logic            rrec_req_ready;
+  shm_rrec_req_t   rrec_req;
+  logic            llr_wr_valid;
+  shm_llr_wr_t     llr_wr;
+
+  // ===========================================================================
+  // Registers, rings and job tracker
+  // ===========================================================================
+
+  shm_regs #(
+      .CFG       (CFG),
+      .lite_req_t(lite_req_t),
+      .lite_rsp_t(lite_rsp_t)
+  ) u_regs (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .lite_req_i         (lite_req_i),
+      .lite_rsp_o         (lite_rsp_o),
+      .irq_o              (irq_o),
+      .desc_rd_req_valid_o(rd_req_valid[SHM_RD_DESC]),
+      .desc_rd_req_ready_i(rd_req_ready[SHM_RD_DESC]),
+      .desc_rd_req_o      (rd_req[SHM_RD_DESC]),
+      .desc_rd_rsp_valid_i(rd_rsp_valid[SHM_RD_DESC]),
+      .desc_rd_rsp_i      (rd_rsp[SHM_RD_DESC]),
+      .cpl_wr_req_valid_o (wr_req_valid[SHM_WR_CPL]),
+      .cpl_wr_req_ready_i (wr_req_ready[SHM_WR_CPL]),
+      .cpl_wr_req_o       (wr_req[SHM_WR_CPL]),
+      .cpl_wr_dat_valid_o (wr_dat_valid[SHM_WR_CPL]),
+      .cpl_wr_dat_ready_i (wr_dat_ready[SHM_WR_CPL]),
+      .cpl_wr_dat_o       (wr_dat[SHM_WR_CPL]),
+      .cpl_wr_rsp_valid_i (wr_rsp_valid[SHM_WR_CPL]),
+      .cpl_wr_rsp_i       (wr_rsp[SHM_WR_CPL]),
+      .set_valid_o        (set_valid),
+      .set_ready_i        (set_ready),
+      .set_o              (set_desc),
+      .cpl_valid_i        (cpl_valid),
+      .cpl_ready_o        (cpl_ready),
+      .cpl_i              (cpl_req),
+      .eng_status_i       (eng_status)
+  );
+
+  // ===========================================================================
+  // AXI4 master
+  // ===========================================================================
+
+  shm_dma #(
+      .CFG      (CFG),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_dma (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .axi_req_o     (axi_req_o),
+      .axi_rsp_i     (axi_rsp_i),
+      .rd_req_valid_i(rd_req_valid),
+      .rd_req_ready_o(rd_req_ready),
+      .rd_req_i      (rd_req),
+      .rd_rsp_valid_o(rd_rsp_valid),
+      .rd_rsp_o      (rd_rsp),
+      .wr_req_valid_i(wr_req_valid),
+      .wr_req_ready_o(wr_req_ready),
+      .wr_req_i      (wr_req),
+      .wr_dat_valid_i(wr_dat_valid),
+      .wr_dat_ready_o(wr_dat_ready),
+      .wr_dat_i      (wr_dat),
+      .wr_rsp_valid_o(wr_rsp_valid),
+      .wr_rsp_o      (wr_rsp)
+  );
+
+  // ===========================================================================
+  // Search sets and dispatch
+  // ===========================================================================
+
+  shm_search #(
+      .CFG(CFG)
+  ) u_search (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .set_valid_i        (set_valid),
+      .set_ready_o        (set_ready),
+      .set_i              (set_desc),
+      .cpl_valid_o        (cpl_valid),
+      .cpl_ready_i        (cpl_ready),
+      .cpl_o              (cpl_req),
+      .cand_rd_req_valid_o(rd_req_valid[SHM_RD_CAND]),
+      .cand_rd_req_ready_i(rd_req_ready[SHM_RD_CAND]),
+      .cand_rd_req_o      (rd_req[SHM_RD_CAND]),
+      .cand_rd_rsp_valid_i(rd_rsp_valid[SHM_RD_CAND]),
+      .cand_rd_rsp_i      (rd_rsp[SHM_RD_CAND]),
+      .hit_wr_req_valid_o (wr_req_valid[SHM_WR_HIT]),
+      .hit_wr_req_ready_i (wr_req_ready[SHM_WR_HIT]),
+      .hit_wr_req_o       (wr_req[SHM_WR_HIT]),
+      .hit_wr_dat_valid_o (wr_dat_valid[SHM_WR_HIT]),
+      .hit_wr_dat_ready_i (wr_dat_ready[SHM_WR_HIT]),
+      .hit_wr_dat_o       (wr_dat[SHM_WR_HIT]),
+      .hit_wr_rsp_valid_i (wr_rsp_valid[SHM_WR_HIT]),
+      .hit_wr_rsp_i       (wr_rsp[SHM_WR_HIT]),
+      .job_valid_o        (job_valid),
+      .job_ready_i        (job_ready),
+      .job_o              (job),
+      .cons_req_valid_o   (cons_req_valid),
+      .cons_req_ready_i   (cons_req_ready),
+      .cons_req_o         (cons_req),
+      .rrec_req_valid_o   (rrec_req_valid),
+      .rrec_req_ready_i   (rrec_req_ready),
+      .rrec_req_o         (rrec_req),
+      .res_valid_i        (res_valid),
+      .res_ready_o        (res_ready),
+      .res_i              (res),
+      .eng_status_i       (eng_status)
+  );
+
+  // ===========================================================================
+  // Slot preparation
+  // ===========================================================================
+
+  shm_rrec #(
+      .CFG(CFG)
+  ) u_rrec (
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .req_valid_i       (rrec_req_valid),
+      .req_ready_o       (rrec_req_ready),
+      .req_i             (rrec_req),
+      .llr_rd_req_valid_o(rd_req_valid[SHM_RD_LLR]),
+      .llr_rd_req_ready_i(rd_req_ready[SHM_RD_LLR]),
+      .llr_rd_req_o      (rd_req[SHM_RD_LLR]),
+      .llr_rd_rsp_valid_i(rd_rsp_valid[SHM_RD_LLR]),
+      .llr_rd_rsp_i      (rd_rsp[SHM_RD_LLR]),
+      .llr_wr_valid_o    (llr_wr_valid),
+      .llr_wr_o          (llr_wr)
+  );
+
+  shm_cons #(
+      .CFG(CFG)
+  ) u_cons (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .dec_req_valid_i(cons_req_valid),
+      .dec_req_ready_o(cons_req_ready),
+      .dec_req_i      (cons_req),
+      .enc_req_valid_i(1'b0),
+      .enc_req_ready_o(enc_req_ready),
+      .enc_req_i      ('0),
+      .wr_valid_o     (cons_wr_valid),
+      .wr_o           (cons_wr)
+  );
+
+  // ===========================================================================
+  // Decode engines
+  // ===========================================================================
+
+  for (genvar e = 0; e < NE; e++) begin : g_engine
+    shm_scl #(
+        .CFG   (CFG),
+        .ENGINE(e)
+    ) u_scl (
+        .clk         (clk),
+        .rst_ni      (rst_ni),
+        .job_valid_i (job_valid[e]),
+        .job_ready_o (job_ready[e]),
+        .job_i       (job[e]),
+        .cons_valid_i(cons_wr_valid),
+        .cons_i      (cons_wr),
+        .llr_valid_i (llr_wr_valid),
+        .llr_i       (llr_wr),
+        .res_valid_o (res_valid[e]),
+        .res_ready_i (res_ready[e]),
+        .res_o       (res[e]),
+        .status_o    (eng_status[e])
+    );
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/top/shm_top.sv

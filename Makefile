@@ -1,0 +1,199 @@
+# =============================================================================
+# Makefile
+# Lint, tests, elaboration and synthesis of Shumen-SCL
+# =============================================================================
+
+SHELL        := bash
+.SHELLFLAGS  := -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD_DIR    ?= build
+BUILDS       := 0 1
+SEED         ?= 1
+UNIT_TIMEOUT ?= 600
+VERILATOR    ?= verilator
+SLANG        ?= slang
+PYTHON       ?= python3
+VENV         := $(BUILD_DIR)/venv
+
+include tools/tools.mk
+
+# =============================================================================
+# Sources
+# =============================================================================
+
+LINT_FILES   := dv/lint/lint.f
+LINT_TOP     := shm_lint_top
+WAIVERS      := dv/lint/shm_waivers.vlt
+KNOWN_FAILING := dv/known_failing.txt
+
+UNITS        := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+UNIT_TESTS   := $(foreach unit,$(UNITS),$(foreach build,$(BUILDS),$(unit)-b$(build)))
+
+VERILATOR_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+                 --build-jobs 2
+SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+.PHONY: all lint test elab venv synth mutants clean unit-tests model-test harness-test \
+        header-check sim-test FORCE
+
+all: lint test elab
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+LINT_STAMPS := $(foreach build,$(BUILDS),$(BUILD_DIR)/lint/verilator-b$(build).ok \
+                                         $(BUILD_DIR)/lint/slang-b$(build).ok)
+
+lint: $(LINT_STAMPS)
+	@echo "lint: clean on builds $(BUILDS)"
+
+$(BUILD_DIR)/lint/verilator-b%.ok: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "lint: Verilator -Wall, build $*"
+	@$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(LINT_FILES) --top-module $(LINT_TOP) \
+	  -GBUILD=$* > $(@D)/verilator-b$*.log 2>&1 \
+	  || { cat $(@D)/verilator-b$*.log; echo "lint: Verilator failed on build $*"; exit 1; }
+	@touch $@
+
+$(BUILD_DIR)/lint/slang-b%.ok: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "lint: slang, build $*"
+	@$(SLANG) -q -f $(LINT_FILES) --top $(LINT_TOP) -G BUILD=$* \
+	  > $(@D)/slang-b$*.log 2>&1 \
+	  && ! grep -q 'warning:' $(@D)/slang-b$*.log \
+	  || { cat $(@D)/slang-b$*.log; echo "lint: slang failed on build $*"; exit 1; }
+	@touch $@
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+# A unit test passes when it builds, exits with 0 and prints a line PASS.
+# Tests named in $(KNOWN_FAILING) run and are reported, but do not fail.
+$(BUILD_DIR)/unit/%.result: FORCE
+	@mkdir -p $(BUILD_DIR)/unit/$*
+	@unit=$(firstword $(subst -b, ,$*)); build=$(lastword $(subst -b, ,$*)); \
+	dir=$(BUILD_DIR)/unit/$*; \
+	if ! $(VERILATOR) $(VERILATOR_SIM) -f dv/unit/$$unit/tb.f --top tb_$$unit -GBUILD=$$build \
+	     --Mdir $$dir > $$dir/build.log 2>&1; then \
+	  result="FAIL (build, see $$dir/build.log)"; \
+	elif ! timeout $(UNIT_TIMEOUT) $$dir/Vtb_$$unit $(SIM_ARGS) > $$dir/run.log 2>&1; then \
+	  result="FAIL (exit status, see $$dir/run.log)"; \
+	elif ! grep -qx 'PASS' $$dir/run.log || grep -q '^FAIL' $$dir/run.log; then \
+	  result="FAIL (no PASS line, see $$dir/run.log)"; \
+	else \
+	  result=PASS; \
+	fi; \
+	echo "$$result" > $@; \
+	echo "$* $$result"
+
+unit-tests: $(addprefix $(BUILD_DIR)/unit/,$(addsuffix .result,$(UNIT_TESTS)))
+	@test -n "$(UNIT_TESTS)" || { echo "test: no unit testbench found"; exit 1; }
+	@failed=0; \
+	echo "unit test summary (seed $(SEED))"; \
+	for test in $(UNIT_TESTS); do \
+	  result=$$(cat $(BUILD_DIR)/unit/$$test.result); \
+	  unit=$${test%-b*}; \
+	  known=$$(grep -v '^#' $(KNOWN_FAILING) | awk -v t=$$test -v u=$$unit '$$1 == t || $$1 == u' | head -n 1); \
+	  case "$$result" in \
+	    PASS) echo "  PASS  $$test";; \
+	    *) if [ -n "$$known" ]; then echo "  KNOWN $$test: $$result ($$known)"; \
+	       else echo "  FAIL  $$test: $$result"; failed=$$((failed + 1)); fi;; \
+	  esac; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "test: $$failed unit test(s) failed"; exit 1; fi
+
+header-check:
+	@test -f dv/unit/regs/header_check.py || { echo "test: dv/unit/regs/header_check.py is missing"; exit 1; }
+	$(PYTHON) dv/unit/regs/header_check.py
+
+# The four parts run side by side under make -j.
+test: unit-tests header-check model-test harness-test
+	@echo "test: all passed"
+
+# The model and harness bring their own rules; a missing one fails the run.
+-include dv/model/model.mk
+-include dv/harness/harness.mk
+
+ifeq ($(wildcard dv/model/model.mk),)
+model-test:
+	@echo "test: dv/model/model.mk is missing, model-test cannot run"; exit 1
+endif
+
+ifeq ($(wildcard dv/harness/harness.mk),)
+harness-test:
+	@echo "test: dv/harness/harness.mk is missing, harness-test cannot run"; exit 1
+endif
+
+# The unit testbenches once more on the four-state event-driven simulator,
+# outside CI. Same PASS rule as above.
+SIM_TESTS := $(addprefix $(BUILD_DIR)/sim/,$(addsuffix .result,$(UNIT_TESTS)))
+
+sim-test: $(SIM_TESTS)
+	@! grep -L '^PASS' $(SIM_TESTS) | grep -q . || { grep -L '^PASS' $(SIM_TESTS); exit 1; }
+	@echo "sim-test: all passed"
+
+$(BUILD_DIR)/sim/%.result: FORCE
+	@mkdir -p $(@D)
+	@unit=$(firstword $(subst -b, ,$*)); build=$(lastword $(subst -b, ,$*)); \
+	if $(call sim_run,tb_$$unit,dv/unit/$$unit/tb.f,$$build,$(SEED),$(@D)/$*.log) \
+	   && grep -qx 'PASS' $(@D)/$*.log && ! grep -q '^FAIL' $(@D)/$*.log; then \
+	  result=PASS; else result="FAIL (see $(@D)/$*.log)"; fi; \
+	echo "$$result" > $@; echo "$* $$result"
+
+# =============================================================================
+# Elaboration check
+# =============================================================================
+
+ELAB_STAMPS := $(foreach build,$(BUILDS),$(BUILD_DIR)/elab/b$(build).ok)
+
+elab: $(ELAB_STAMPS)
+	@echo "elab: no latch, loop, undriven or multiply driven net on builds $(BUILDS)"
+
+$(BUILD_DIR)/elab/b%.ok: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "elab: build $*"
+	@$(call elab_check,$(LINT_TOP),$*,$(LINT_FILES),$(@D)/b$*.log) \
+	  || { cat $(@D)/b$*.log; echo "elab: failed on build $*"; exit 1; }
+	@touch $@
+
+# =============================================================================
+# Python environment
+# =============================================================================
+
+venv: $(VENV)/.done
+
+$(VENV)/.done: dv/py/requirements.txt
+	$(PYTHON) -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet -r dv/py/requirements.txt
+	@touch $@
+
+# =============================================================================
+# Synthesis (full size, not part of CI)
+# =============================================================================
+
+synth: $(foreach build,$(BUILDS),synth-b$(build))
+
+synth-b%: FORCE
+	$(call synth_run,$(LINT_TOP),$*,$(LINT_FILES),$(BUILD_DIR)/synth/b$*)
+
+# =============================================================================
+# Mutants
+# =============================================================================
+
+mutants:
+	BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) bash dv/mutants/run.sh -j $(or $(MUTANT_JOBS),1)
+
+# =============================================================================
+# Housekeeping
+# =============================================================================
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:

@@ -1,0 +1,5 @@
+dv/lint/shm_waivers.vlt
+rtl/pkg/shm_pkg.sv
+-f rtl/common/common.f
+-f rtl/rrec/rrec.f
+dv/unit/rrec/tb_rrec.sv

@@ -1,0 +1,39 @@
+# =============================================================================
+# model.mk
+# Reference model build, vectors and checks
+# =============================================================================
+
+MODEL_DIR     := dv/model
+MODEL_BUILD   := build/model
+MODEL_VECTORS := build/vectors
+MODEL_PYTHON  := build/venv/bin/python
+MODEL_CXX     ?= g++
+MODEL_FLAGS   := -std=c++17 -O2 -Wall -Wextra
+
+MODEL_SRCS    := $(MODEL_DIR)/shm_model.cpp \
+                 $(MODEL_DIR)/shm_decode.cpp \
+                 $(MODEL_DIR)/shm_float.cpp \
+                 $(MODEL_DIR)/shm_tables.cpp
+MODEL_HDRS    := $(MODEL_DIR)/shm_model.h \
+                 $(MODEL_DIR)/shm_tables.h
+
+.PHONY: model-test model-tables accuracy
+
+$(MODEL_BUILD)/shm_model_test: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/shm_model_test.cpp
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_FLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/shm_model_test.cpp
+
+# committed tables must match a fresh dump from py3gpp
+model-tables: | venv
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_PYTHON) dv/py/gen_model_tables.py $(MODEL_BUILD)/shm_tables.cpp
+	cmp $(MODEL_BUILD)/shm_tables.cpp $(MODEL_DIR)/shm_tables.cpp
+
+$(MODEL_VECTORS)/dci_al8_al16.txt: dv/py/gen_vectors.py | venv
+	$(MODEL_PYTHON) dv/py/gen_vectors.py $(MODEL_VECTORS)
+
+model-test: model-tables $(MODEL_BUILD)/shm_model_test $(MODEL_VECTORS)/dci_al8_al16.txt
+	$(MODEL_BUILD)/shm_model_test --vectors $(MODEL_VECTORS)
+
+accuracy: $(MODEL_BUILD)/shm_model_test
+	$(MODEL_BUILD)/shm_model_test --accuracy --frames 3000

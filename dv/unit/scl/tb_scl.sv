@@ -1,0 +1,610 @@
+// =============================================================================
+// tb_scl.sv
+// Decode engine against the model
+// =============================================================================
+
+module tb_scl;
+  import shm_pkg::*;
+
+  parameter int BUILD = 0;
+
+  localparam shm_cfg_t CFG         = (BUILD == 0) ? SHM_CFG_LARGE : SHM_CFG_SMALL;
+  localparam int       TARGET      = (BUILD == 0) ? 1800 : 2200;
+  localparam int       JOB_TIMEOUT = 40_000;
+  localparam int       RANDOM_JOBS = 160;  // +jobs=N overrides
+  localparam int       NOISE_JOBS  = 40;
+
+  // frame kinds of the DPI side
+  localparam int KIND_DCI       = 0;
+  localparam int KIND_NOISE     = 1;
+  localparam int KIND_ALL_PLUS  = 2;
+  localparam int KIND_ALL_MINUS = 3;
+  localparam int KIND_CLEAN     = 4;
+  localparam int KIND_CRC_WRONG = 5;
+  localparam int KIND_CASE      = 6;
+
+  localparam string RANK_CASES = "dv/tests/cases/scl_rank_cases.txt";
+  localparam int    RANK_COUNT = 3;
+
+  // ===========================================================================
+  // Model
+  // ===========================================================================
+
+  import "DPI-C" function int scl_job_create(input int a, input int e, input int list_log,
+                                             input int rnti_en, input int rnti01, input int rnti23,
+                                             input int ee_dis, input int metric_limit, input int kind,
+                                             input int snr_centi_db, input int seed, input int tx_idx);
+  import "DPI-C" function int scl_job_from_case(input string path, input int index, input int ee_dis,
+                                                input int metric_limit);
+  import "DPI-C" function void scl_job_release(input int id);
+  import "DPI-C" function int scl_a(input int id);
+  import "DPI-C" function int scl_e(input int id);
+  import "DPI-C" function int scl_list(input int id);
+  import "DPI-C" function int scl_rnti(input int id, input int t);
+  import "DPI-C" function int scl_n_log(input int id);
+  import "DPI-C" function int scl_mode(input int id);
+  import "DPI-C" function int scl_k(input int id);
+  import "DPI-C" function int scl_crc_init(input int id);
+  import "DPI-C" function int scl_role(input int id, input int i);
+  import "DPI-C" function int scl_pi(input int id, input int k);
+  import "DPI-C" function int scl_llr(input int id, input int i);
+  import "DPI-C" function int scl_exp_hit(input int id);
+  import "DPI-C" function int scl_exp_early(input int id);
+  import "DPI-C" function int scl_exp_rnti_idx(input int id);
+  import "DPI-C" function int scl_exp_metric(input int id);
+  import "DPI-C" function int scl_exp_payload(input int id, input int i);
+  import "DPI-C" function int scl_exp_correct(input int id);
+  import "DPI-C" function int scl_alt_hit(input int id);
+  import "DPI-C" function int scl_alt_metric(input int id);
+  import "DPI-C" function int scl_alt_payload(input int id, input int i);
+  import "DPI-C" function int scl_alt_correct(input int id);
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+
+  logic            clk;
+  logic            rst_ni;
+  logic            job_valid;
+  logic            job_ready;
+  shm_slot_job_t   job;
+  logic            cons_valid;
+  shm_cons_wr_t    cons;
+  logic            llr_valid;
+  shm_llr_wr_t     llr;
+  logic            res_valid;
+  logic            res_ready;
+  shm_dec_result_t res;
+  shm_eng_status_t status;
+
+  shm_scl #(
+      .CFG   (CFG),
+      .ENGINE(0)
+  ) u_dut (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .job_valid_i (job_valid),
+      .job_ready_o (job_ready),
+      .job_i       (job),
+      .cons_valid_i(cons_valid),
+      .cons_i      (cons),
+      .llr_valid_i (llr_valid),
+      .llr_i       (llr),
+      .res_valid_o (res_valid),
+      .res_ready_i (res_ready),
+      .res_o       (res),
+      .status_o    (status)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+
+  typedef struct {
+    int     id;
+    int     a;
+    int     e;
+    int     list_log;
+    bit     llr_err;
+    int     kind;
+    bit     ee_dis;
+    longint start;
+    string  name;
+  } flight_t;
+
+  flight_t in_flight[int];  // by tag
+  longint  cycle = 0;
+  longint  last_progress;
+  int      errors;
+  int      spec_only;
+  int      rank_cases;
+  int      wrong_sign_jobs;
+  int      wrong_sign_found;
+  int      wrong_sign_found_alt;
+  int      jobs_sent;
+  int      jobs_done;
+  int      next_tag;
+  int      noise_hits;
+  int      noise_jobs_done;
+  int      hits_total;
+  int      target_cycles;
+  int      target_tb_cycles;
+  int      mix_count[10][4];
+  int      random_jobs;
+
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - last_progress > longint'(JOB_TIMEOUT)) begin
+      $display("FAIL watchdog, no result for %0d cycles, %0d of %0d jobs done", JOB_TIMEOUT, jobs_done,
+               jobs_sent);
+      $fatal(1, "FAIL tb_scl watchdog");
+    end
+  end
+
+  // ===========================================================================
+  // Result check
+  // ===========================================================================
+
+  function automatic shm_dec_status_e expected_status(input flight_t f);
+    if (f.llr_err) return SHM_DEC_LLR_ERR;
+    return (scl_exp_hit(f.id) != 0) ? SHM_DEC_HIT : SHM_DEC_MISS;
+  endfunction
+
+  function automatic bit payload_equal(input int id, input int a, input shm_dec_result_t r, input bit alt);
+    for (int i = 0; i < a; i++) begin
+      int bit_expected = alt ? scl_alt_payload(id, i) : scl_exp_payload(id, i);
+      if (int'(r.payload[i]) != bit_expected) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_result(input shm_dec_result_t r);
+    flight_t         f;
+    shm_dec_status_e st;
+    bit              ok;
+    bit              alt_ok;
+    string           line;
+
+    if (!in_flight.exists(int'(r.tag))) begin
+      errors++;
+      $display("  result with unknown tag %0d", r.tag);
+      return;
+    end
+    f = in_flight[int'(r.tag)];
+    in_flight.delete(int'(r.tag));
+    st = expected_status(f);
+
+    ok = (r.status == st);
+    if (!f.llr_err) begin
+      ok &= (r.early_exit == 1'(scl_exp_early(f.id)));
+      if (st == SHM_DEC_HIT) begin
+        ok &= (int'(r.rnti_idx) == scl_exp_rnti_idx(f.id));
+        ok &= (int'(r.metric) == scl_exp_metric(f.id));
+        ok &= payload_equal(f.id, f.a, r, 1'b0);
+      end
+    end
+
+    if (!ok) begin
+      // same outcome under validity-first ranking
+      alt_ok = !f.llr_err && ((r.status == SHM_DEC_HIT) == (scl_alt_hit(f.id) != 0)) &&
+               (r.status != SHM_DEC_HIT || (int'(r.metric) == scl_alt_metric(f.id) &&
+                                            payload_equal(f.id, f.a, r, 1'b1)));
+      if (alt_ok) spec_only++;
+      errors++;
+      line = $sformatf(
+          "%s: A=%0d E=%0d list=%0d kind=%0d ee_dis=%0d | expected status %0d early %0d rnti %0d metric %0d | seen status %0d early %0d rnti %0d metric %0d%s",
+          f.name, f.a, f.e, 1 << f.list_log, f.kind, f.ee_dis, st, scl_exp_early(f.id),
+          scl_exp_rnti_idx(f.id), scl_exp_metric(f.id), r.status, r.early_exit, r.rnti_idx, r.metric,
+          alt_ok ? " (matches validity-first ranking)" : "");
+      if (errors <= 15) $display("  mismatch %s", line);
+      $fflush();
+    end
+
+    if (f.kind == KIND_NOISE && f.a == 32 && f.list_log == 3 && !f.llr_err) begin
+      noise_jobs_done++;
+      noise_hits += (r.status == SHM_DEC_HIT);
+    end
+    hits_total += (r.status == SHM_DEC_HIT);
+    if (!f.llr_err && (scl_alt_hit(f.id) != scl_exp_hit(f.id) ||
+                       (scl_exp_hit(f.id) != 0 && scl_alt_metric(f.id) != scl_exp_metric(f.id))))
+      rank_cases++;
+
+    if (f.kind == KIND_CRC_WRONG || f.kind == KIND_CASE) begin
+      wrong_sign_jobs++;
+      wrong_sign_found += scl_exp_correct(f.id);
+      wrong_sign_found_alt += scl_alt_correct(f.id);
+    end
+
+    if (f.name == "target") begin
+      target_cycles    = int'(r.cycles);
+      target_tb_cycles = int'(cycle - f.start);
+    end
+
+    mix_count[scl_n_log(f.id)][f.list_log]++;
+    scl_job_release(f.id);
+    jobs_done++;
+    if (jobs_done % 25 == 0) begin
+      $display("  %0d jobs checked at cycle %0d, %0d errors", jobs_done, cycle, errors);
+      $fflush();
+    end
+    last_progress = cycle;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_ni && res_valid && res_ready) check_result(res);
+  end
+
+`ifdef TB_TRACE
+  shm_eng_status_t status_q;
+  always @(posedge clk) begin
+    status_q <= status;
+    if (status != status_q) $display("%0d status free %b active %b done %b", cycle, status.slot_free, status.active, status.job_done);
+    if (cons_valid) $display("%0d cons slot %0d kind %0d row %0d last %0d", cycle, cons.slot, cons.kind, cons.row, cons.last);
+    if (llr_valid) $display("%0d llr slot %0d row %0d last %0d err %0d", cycle, llr.slot, llr.row, llr.last, llr.err);
+    if (job_valid && job_ready) $display("%0d job slot %0d tag %0d", cycle, job.slot, job.job.tag);
+  end
+`endif
+
+  // a job is taken only into a free slot
+  assert property (@(posedge clk) disable iff (!rst_ni) job_valid && job_ready |-> status.slot_free[job.slot])
+  else begin
+    errors++;
+    $display("  job accepted into busy slot %0d", job.slot);
+  end
+
+  // random result backpressure
+  always @(negedge clk) res_ready = ($urandom_range(0, 3) != 0);
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  task automatic send_cons_row(input shm_cons_kind_e kind, input int row, input logic [127:0] data,
+                               input bit last, input bit slot);
+    @(negedge clk);
+    cons        = '0;
+    cons.engine = '0;
+    cons.slot   = slot;
+    cons.encode = 1'b0;
+    cons.kind   = kind;
+    cons.row    = SHM_ROW_W'(row);
+    cons.data   = data;
+    cons.last   = last;
+    cons_valid  = 1'b1;
+    @(negedge clk);
+    cons_valid = 1'b0;
+    repeat ($urandom_range(0, 1)) @(negedge clk);
+  endtask
+
+  task automatic send_construction(input int id, input bit slot, input bit ilv_first);
+    int            n         = 1 << scl_n_log(id);
+    int            k         = scl_k(id);
+    int            role_rows = n / 16;
+    int            ilv_rows  = (k + 15) / 16;
+    int            total     = 1 + role_rows + ilv_rows;
+    int            sent      = 0;
+    logic [127:0]  data;
+
+    if (ilv_first) begin
+      for (int j = 0; j < ilv_rows; j++) begin
+        data = '0;
+        for (int t = 0; t < 16; t++) data[8*t+:8] = 8'(scl_pi(id, 16 * j + t));
+        sent++;
+        send_cons_row(SHM_CONS_ILV, j, data, sent == total, slot);
+      end
+    end
+    data = '0;
+    data[23:0] = 24'(scl_crc_init(id));
+    sent++;
+    send_cons_row(SHM_CONS_PARAM, 0, data, sent == total, slot);
+    for (int j = 0; j < role_rows; j++) begin
+      data = '0;
+      for (int t = 0; t < 16; t++) data[8*t+:2] = 2'(scl_role(id, 16 * j + t));
+      sent++;
+      send_cons_row(SHM_CONS_ROLE, j, data, sent == total, slot);
+    end
+    if (!ilv_first) begin
+      for (int j = 0; j < ilv_rows; j++) begin
+        data = '0;
+        for (int t = 0; t < 16; t++) data[8*t+:8] = 8'(scl_pi(id, 16 * j + t));
+        sent++;
+        send_cons_row(SHM_CONS_ILV, j, data, sent == total, slot);
+      end
+    end
+  endtask
+
+  task automatic send_llrs(input int id, input bit slot, input bit err);
+    int rows = (1 << scl_n_log(id)) / 16;
+    for (int r = 0; r < rows; r++) begin
+      @(negedge clk);
+      llr        = '0;
+      llr.engine = '0;
+      llr.slot   = slot;
+      llr.row    = (SHM_ROW_W - 1)'(r);
+      for (int t = 0; t < 16; t++) llr.llr[t] = SHM_LLR_W'(scl_llr(id, 16 * r + t));
+      llr.last  = (r == rows - 1);
+      llr.err   = err && (r == rows - 1);
+      llr_valid = 1'b1;
+      @(negedge clk);
+      llr_valid = 1'b0;
+      repeat ($urandom_range(0, 2)) @(negedge clk);
+    end
+  endtask
+
+  // ===========================================================================
+  // Jobs
+  // ===========================================================================
+
+  task automatic run_job(input string name, input int a, input int e, input int list_log,
+                         input int kind, input int snr_centi_db, input bit ee_dis,
+                         input int metric_limit, input int rnti_en, input int tx_idx,
+                         input bit llr_err, input int rnti_base);
+    int id;
+    int rnti [4];
+
+    for (int t = 0; t < 4; t++) rnti[t] = (rnti_base ^ (t * 16'h0101)) & 16'hFFFF;
+    id = scl_job_create(a, e, list_log, rnti_en, rnti[0] | (rnti[1] << 16), rnti[2] | (rnti[3] << 16),
+                        ee_dis, metric_limit, kind, snr_centi_db, $urandom(), tx_idx);
+    if (id == 0) begin
+      errors++;
+      $display("  %s: A=%0d E=%0d is not a job", name, a, e);
+      return;
+    end
+    dispatch(name, id, kind, ee_dis, metric_limit, rnti_en, llr_err);
+  endtask
+
+  task automatic run_case(input int index);
+    int id = scl_job_from_case(RANK_CASES, index, 0, 0);
+    if (id == 0) begin
+      errors++;
+      $display("  %s: frame %0d missing or malformed", RANK_CASES, index);
+      return;
+    end
+    dispatch("rank_case", id, KIND_CASE, 1'b0, 0, 1, 1'b0);
+  endtask
+
+  task automatic dispatch(input string name, input int id, input int kind, input bit ee_dis,
+                          input int metric_limit, input int rnti_en, input bit llr_err);
+    int            a        = scl_a(id);
+    int            e        = scl_e(id);
+    int            list_log = $clog2(scl_list(id));
+    int            slot;
+    shm_slot_job_t sj;
+    flight_t       f;
+
+    // a free slot, then the job handshake
+    @(negedge clk);
+    #1;
+    while (!(status.slot_free[0] || status.slot_free[1])) begin
+      @(negedge clk);
+      #1;
+    end
+    slot = status.slot_free[jobs_sent % 2] ? jobs_sent % 2 : 1 - jobs_sent % 2;
+
+    sj                  = '0;
+    sj.slot             = 1'(slot);
+    sj.job.tag          = SHM_WIN_W'(next_tag);
+    sj.job.llr_addr     = $urandom();
+    sj.job.e            = SHM_E_W'(e);
+    sj.job.a            = SHM_A_W'(a);
+    sj.job.a_pad        = SHM_A_W'((a > 12) ? a : 12);
+    sj.job.k            = SHM_DEC_K_W'(scl_k(id));
+    sj.job.n_log        = SHM_N_LOG_W'(scl_n_log(id));
+    sj.job.rm_mode      = shm_rm_mode_e'(scl_mode(id));
+    sj.job.list_log     = 2'(list_log);
+    sj.job.rnti_en      = 4'(rnti_en);
+    for (int t = 0; t < 4; t++) sj.job.rnti[t] = 16'(scl_rnti(id, t));
+    sj.job.ee_dis       = ee_dis;
+    sj.job.metric_limit = 16'(metric_limit);
+
+    job       = sj;
+    job_valid = 1'b1;
+    #1;
+    while (!job_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    job_valid <= 1'b0;
+
+    f.id       = id;
+    f.a        = a;
+    f.e        = e;
+    f.list_log = list_log;
+    f.llr_err  = llr_err;
+    f.kind     = kind;
+    f.ee_dis   = ee_dis;
+    f.start    = cycle;
+    f.name     = name;
+    if (in_flight.exists(next_tag)) begin
+      errors++;
+      $display("  tag %0d reused while in flight", next_tag);
+    end
+    in_flight[next_tag] = f;
+    next_tag            = (next_tag + 1) % (1 << SHM_WIN_W);
+    jobs_sent++;
+
+    fork
+      send_construction(id, 1'(slot), jobs_sent % 3 == 0);
+      send_llrs(id, 1'(slot), llr_err);
+    join
+  endtask
+
+  task automatic wait_idle();
+    int guard = 0;
+    while (in_flight.num() != 0 && guard < 4 * JOB_TIMEOUT) begin
+      @(posedge clk);
+      guard++;
+    end
+  endtask
+
+  // E for a wanted N, across repetition, puncturing and shortening
+  function automatic int pick_e(input int a, input int n_log);
+    int k = ((a > 12) ? a : 12) + 24;
+    int n = 1 << n_log;
+    int choice = $urandom_range(0, 3);
+    int e;
+    case (choice)
+      0:       e = n + $urandom_range(0, 3 * n);
+      1:       e = (n * 3) / 4 + $urandom_range(0, n / 4);
+      2:       e = (16 * k + 6) / 7 + $urandom_range(0, 4) - 2;
+      default: e = k + $urandom_range(0, 40);
+    endcase
+    if (e < k) e = k;
+    if (e > 8192) e = 8192;
+    return e;
+  endfunction
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    errors           = 0;
+    spec_only        = 0;
+    rank_cases       = 0;
+    wrong_sign_jobs      = 0;
+    wrong_sign_found     = 0;
+    wrong_sign_found_alt = 0;
+    jobs_sent        = 0;
+    jobs_done        = 0;
+    next_tag         = 0;
+    noise_hits       = 0;
+    noise_jobs_done  = 0;
+    hits_total       = 0;
+    target_cycles    = -1;
+    target_tb_cycles = -1;
+    foreach (mix_count[n, l]) mix_count[n][l] = 0;
+    last_progress    = 0;
+    job_valid        = 1'b0;
+    job              = '0;
+    cons_valid       = 1'b0;
+    cons             = '0;
+    llr_valid        = 1'b0;
+    llr              = '0;
+    res_ready        = 1'b0;
+
+    rst_ni = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_ni <= 1'b1;
+    repeat (3) @(posedge clk);
+    $display("tb_scl: BUILD=%0d", BUILD);
+
+    // noiseless sanity and the cycle target
+    run_job("clean", 40, 864, 3, KIND_CLEAN, 0, 1'b1, 0, 1, 0, 1'b0, 16'h1234);
+    wait_idle();
+    run_job("target", 140, 864, 3, KIND_DCI, 300, 1'b1, 0, 1, 0, 1'b0, 16'hBEEF);
+    wait_idle();
+
+    // all-maximum LLRs, repetition to saturation
+    run_job("all_plus", 12, 2560, 3, KIND_ALL_PLUS, 0, 1'b1, 0, 1, 0, 1'b0, 16'h0001);
+    run_job("all_minus", 12, 2560, 3, KIND_ALL_MINUS, 0, 1'b1, 0, 1, 0, 1'b0, 16'h0001);
+    run_job("all_minus_l1", 140, 8192, 0, KIND_ALL_MINUS, 0, 1'b1, 0, 1, 0, 1'b0, 16'h0001);
+    run_job("all_plus_l2", 64, 8192, 1, KIND_ALL_PLUS, 0, 1'b0, 0, 1, 0, 1'b0, 16'h0001);
+
+    // RNTIs that disagree on distributed CRC bits
+    for (int i = 0; i < 8; i++)
+      run_job("two_rnti", 20 + 13 * i, 864, 1 + i % 3, KIND_DCI, 100 + 50 * i, 1'b0, 0, 4'b0011, i % 2, 1'b0,
+              16'h5A5A + i);
+    for (int i = 0; i < 4; i++)
+      run_job("four_rnti", 33 + 9 * i, 432, 3, KIND_DCI, 200, 1'b0, 0, 4'b1111, 3 - i, 1'b0, 16'hC0DE + i);
+
+    // all paths failed
+    for (int i = 0; i < 4; i++) begin
+      run_job("noise_l1", 40, 864, 0, KIND_NOISE, -500, 1'b0, 0, 1, 0, 1'b0, i);
+      run_job("noise_l1_eedis", 40, 864, 0, KIND_NOISE, -500, 1'b1, 0, 1, 0, 1'b0, i);
+      run_job("noise_l4", 20, 256, 2, KIND_NOISE, -500, 1'b0, 0, 3, 0, 1'b0, i);
+    end
+
+    // list 2 with a wrong-signed CRC-bit LLR on the transmitted path
+    for (int i = 0; i < 6; i++)
+      run_job("crc_wrong_sign", 24 + 16 * i, 864, 1, KIND_CRC_WRONG, -100 + 40 * i, 1'b0, 0, 1, 0, 1'b0,
+              16'h7000 + i);
+
+    // frames that the ranking rules decode differently
+    for (int i = 0; i < RANK_COUNT; i++) run_case(i);
+
+    // LLR fetch error
+    run_job("llr_err", 40, 864, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b1, 16'h1111);
+    run_job("after_err", 40, 864, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 16'h1111);
+
+    // N and list size changing on the two slots
+    for (int i = 0; i < 8; i++) begin
+      run_job("switch", 12 + 16 * i, (i % 2) ? 864 : 100 + 20 * i, i % 4, KIND_DCI, 200, i % 3 == 0, 0, 1, 0,
+              1'b0, 16'h2000 + i);
+    end
+    wait_idle();
+
+    // random jobs
+    if (!$value$plusargs("jobs=%d", random_jobs)) random_jobs = RANDOM_JOBS;
+    for (int i = 0; i < random_jobs; i++) begin
+      int a, n_log, e, kind, list_log, rnti_en, tx_idx, limit;
+      a        = $urandom_range(1, 140);
+      n_log    = $urandom_range(6, 9);
+      e        = pick_e(a, n_log);
+      kind     = ($urandom_range(0, 9) < 6) ? KIND_DCI : (($urandom_range(0, 3) == 0) ? KIND_CLEAN : KIND_NOISE);
+      list_log = $urandom_range(0, 3);
+      rnti_en  = $urandom_range(1, 15);
+      tx_idx   = 0;
+      limit    = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(20, 600);
+      while (!rnti_en[tx_idx]) tx_idx++;
+      if (($urandom_range(0, 3) == 0)) begin
+        for (int t = 3; t >= 0; t--) if (rnti_en[t]) tx_idx = t;
+      end
+      run_job("random", a, e, list_log, kind, $urandom_range(0, 600) - 200, $urandom_range(0, 3) == 0, limit,
+              rnti_en, tx_idx, $urandom_range(0, 24) == 0, $urandom_range(0, 65535));
+    end
+
+    // N = 64, short DCIs
+    for (int i = 0; i < 20; i++) begin
+      int a, e;
+      a = $urandom_range(1, 16);
+      e = ((a > 12) ? a : 12) + 24 + $urandom_range(0, 36 - (((a > 12) ? a : 12) - 12));
+      run_job("short", a, e, $urandom_range(0, 3), (i % 4 == 3) ? KIND_NOISE : KIND_DCI, $urandom_range(0, 500) - 100,
+              i % 2 == 0, (i % 3 == 0) ? 0 : 120, $urandom_range(1, 15), 0, 1'b0, $urandom_range(0, 65535));
+    end
+
+    // noise-only K = 56 at list 8, no limit
+    for (int i = 0; i < NOISE_JOBS; i++)
+      run_job("noise_k56", 32, 864, 3, KIND_NOISE, 0, 1'b0, 0, 1, 0, 1'b0, $urandom_range(0, 65535));
+    wait_idle();
+
+    if (in_flight.num() != 0) begin
+      errors++;
+      $display("  %0d jobs never returned a result", in_flight.num());
+    end
+
+    // summary
+    $display("Jobs %0d sent, %0d checked, %0d hits", jobs_sent, jobs_done, hits_total);
+    $display("  %6s %6s %6s %6s %6s", "N", "L=1", "L=2", "L=4", "L=8");
+    for (int n = 6; n <= 9; n++)
+      $display("  %6d %6d %6d %6d %6d", 1 << n, mix_count[n][0], mix_count[n][1], mix_count[n][2], mix_count[n][3]);
+    $display("Noise-only K=56 list 8 without limit: %0d hits in %0d jobs", noise_hits, noise_jobs_done);
+    $display("N=512 K=164 list 8 EE_DIS: %0d cycles reported, %0d cycles job to result, target %0d",
+             target_cycles, target_tb_cycles, TARGET);
+    $display("Jobs whose result depends on ranking failed candidates last: %0d", rank_cases);
+    $display("Wrong-signed CRC-bit LLR and rank-case frames: DCI found in %0d of %0d jobs, %0d under validity-first ranking",
+             wrong_sign_found, wrong_sign_jobs, wrong_sign_found_alt);
+    if (spec_only != 0)
+      $display("%0d mismatches agree with validity-first ranking instead of the specification", spec_only);
+    if (noise_hits > 2) begin
+      errors++;
+      $display("  noise-only jobs hit more than twice");
+    end
+    if (target_cycles < 0 || target_cycles > TARGET) begin
+      errors++;
+      $display("  cycle target missed");
+    end
+
+    if (errors != 0) begin
+      $display("FAIL %0d errors in %0d jobs", errors, jobs_done);
+      $fatal(1, "FAIL tb_scl");
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

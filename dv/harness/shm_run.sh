@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# =============================================================================
+# shm_run.sh
+# Runs harness tests for each build and sums up
+# =============================================================================
+#
+# usage: shm_run.sh OUT "BUILDS" "TESTS" SEED JOBS KNOWN_LIST VECTORS [COVERAGE_DIR]
+
+set -u
+
+out=$1
+builds=$2
+tests=$3
+seed=$4
+jobs=$5
+known=$6
+vectors=$7
+coverage=${8:-}
+
+mkdir -p "$out/logs"
+[ -n "$coverage" ] && mkdir -p "$coverage"
+
+run_one() {
+  local build=$1 test=$2
+  local log="$out/logs/$build.$test.log"
+  local extra=()
+  [ -n "$coverage" ] && extra=(--coverage "$coverage/$build")
+  "$out/$build/shm_harness" --test "$test" --seed "$seed" --vectors "$vectors" "${extra[@]}" \
+    +verilator+rand+reset+2 "+verilator+seed+$seed" >"$log" 2>&1
+  echo $? >"$log.rc"
+}
+export -f run_one
+export out seed vectors coverage
+
+for build in $builds; do
+  for test in $tests; do
+    echo "$build $test"
+  done
+done | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"'
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+
+passed=0
+failed=0
+known_failed=0
+for build in $builds; do
+  for test in $tests; do
+    log="$out/logs/$build.$test.log"
+    rc=$(cat "$log.rc" 2>/dev/null || echo 99)
+    grep -h "FIGURE" "$log" 2>/dev/null | sed "s/^ *FIGURE/FIGURE $build/"
+    if [ "$rc" = 0 ] && grep -q "^PASS $test\$" "$log"; then
+      echo "PASS $build $test"
+      passed=$((passed + 1))
+    elif [ -f "$known" ] && grep -Eq "^($test|$test:$build)([[:space:]]|\$)" "$known"; then
+      echo "KNOWN-FAIL $build $test (listed in $known)"
+      known_failed=$((known_failed + 1))
+    else
+      echo "FAIL $build $test (log $log)"
+      grep -A3 "FAIL " "$log" | head -24 | sed 's/^/    /'
+      failed=$((failed + 1))
+    fi
+  done
+done
+
+echo "harness: $known_failed known failing tests run and reported"
+echo "harness: $passed passed, $failed failed"
+[ "$failed" = 0 ]

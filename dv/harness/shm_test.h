@@ -1,0 +1,139 @@
+// =============================================================================
+// shm_test.h
+// Test registry and stimulus helpers
+// =============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "shm_bench.h"
+#include "shm_jobs.h"
+#include "shm_model.h"
+#include "shm_sw.h"
+
+namespace shm_tb {
+
+// =============================================================================
+// Registry
+// =============================================================================
+
+struct TestContext {
+  std::string vectors;   // folder of the py3gpp vectors
+  bool        perf_only = false;
+};
+
+using TestFn = void (*)(Bench&, TestContext&);
+
+struct TestEntry {
+  const char* name;
+  TestFn      fn;
+  uint64_t    watchdog;
+};
+
+std::vector<TestEntry>& registry();
+
+struct TestRegistration {
+  TestRegistration(const char* name, TestFn fn, uint64_t watchdog) {
+    registry().push_back({name, fn, watchdog});
+  }
+};
+
+#define SHM_TEST(name, watchdog)                                                    \
+  static void test_##name(Bench&, TestContext&);                                   \
+  static TestRegistration registration_##name(#name, test_##name, watchdog);       \
+  static void test_##name(Bench& bench, [[maybe_unused]] TestContext& context)
+
+// Metric limit used wherever early exit is on. The correct path at the test SNRs stays
+// well below it, while noise-only paths cross it within the first sorts.
+constexpr uint16_t kMetricLimit = 160;
+
+// figures printed by the measurement tests
+void report_figure(const std::string& name, double value, const std::string& target, bool met);
+
+// =============================================================================
+// Memory layout
+// =============================================================================
+
+constexpr uint32_t kRingArea  = 0x00010000;   // ring r at kRingArea + 0x10000 r
+constexpr uint32_t kCplArea   = 0x00080000;
+constexpr uint32_t kTableArea = 0x00100000;
+constexpr uint32_t kHitArea   = 0x00400000;
+constexpr uint32_t kLlrArea   = 0x01000000;
+
+class Arena {
+ public:
+  explicit Arena(uint32_t base) : next_(base) {}
+  uint32_t take(uint32_t bytes, uint32_t align = 16, uint32_t offset = 0) {
+    next_ = ((next_ + align - 1) / align) * align + offset;
+    const uint32_t addr = next_;
+    next_ += bytes;
+    return addr;
+  }
+
+ private:
+  uint32_t next_;
+};
+
+struct Layout {
+  Arena tables{kTableArea};
+  Arena hits{kHitArea};
+  Arena llrs{kLlrArea};
+};
+
+// =============================================================================
+// Stimulus
+// =============================================================================
+
+std::vector<uint8_t> random_bits(Rng& rng, int count);
+
+// +31 for a 0 bit and -31 for a 1 bit
+std::vector<uint8_t> clean_llrs(const std::vector<uint8_t>& coded);
+
+struct HiddenDci {
+  int                  cand;
+  int                  size;
+  int                  rnti_idx;
+  std::vector<uint8_t> payload;
+};
+
+// builds one search set in memory
+class SetBuilder {
+ public:
+  SetBuilder(Bench& bench, Layout& layout, Rng& rng);
+
+  shm::SearchDesc desc;
+  std::vector<shm::Candidate> cands;
+  std::vector<HiddenDci>      hidden;
+
+  // LLRs placed at a random byte offset
+  int add_llrs(const std::vector<uint8_t>& llrs, uint8_t mask, int offset = -1);
+  int add_at(uint32_t llr_addr, int e, uint8_t mask);
+  int add_dci(int size, int rnti_idx, int e, double snr_db, uint8_t mask = 0xF);
+  int add_noise(int e, uint8_t mask = 0xF);
+  shm::SearchDesc finish(uint16_t hit_cap);
+
+  uint32_t last_llr_addr = 0;
+
+ private:
+  Bench&  bench_;
+  Layout& layout_;
+  Rng&    rng_;
+  Demod   demod_;
+};
+
+// standard rings: ring r at kRingArea + 0x10000 r, completion ring at kCplArea
+void standard_setup(Bench& bench, Software& sw, int ring_log = 6, int cpl_log = 6,
+                    const int prio[4] = nullptr);
+
+// runs the search set to completion against the model and returns its outcome
+shm::JobOutcome run_set(Bench& bench, Software& sw, const shm::SearchDesc& desc,
+                        uint64_t max_cycles = 400000);
+
+// every hidden DCI appears among the hits with its RNTI and payload
+void check_hidden_found(Bench& bench, const shm::JobOutcome& outcome,
+                        const std::vector<HiddenDci>& hidden);
+
+}  // namespace shm_tb

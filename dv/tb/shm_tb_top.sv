@@ -1,0 +1,174 @@
+// =============================================================================
+// shm_tb_top.sv
+// Harness wrapper with flattened AXI and AXI-Lite ports
+// =============================================================================
+
+module shm_tb_top
+  import shm_pkg::*;
+#(
+    parameter int BUILD = 0
+) (
+    input  logic                      clk,
+    input  logic                      rst_ni,
+
+    // AXI4 write address
+    output logic [SHM_AXI_ID_W-1:0]   aw_id,
+    output logic [SHM_ADDR_W-1:0]     aw_addr,
+    output logic [7:0]                aw_len,
+    output logic [2:0]                aw_size,
+    output logic [1:0]                aw_burst,
+    output logic                      aw_lock,
+    output logic [3:0]                aw_cache,
+    output logic [2:0]                aw_prot,
+    output logic [3:0]                aw_qos,
+    output logic                      aw_valid,
+    input  logic                      aw_ready,
+
+    // AXI4 write data
+    output logic [SHM_AXI_DATA_W-1:0] w_data,
+    output logic [SHM_AXI_STRB_W-1:0] w_strb,
+    output logic                      w_last,
+    output logic                      w_valid,
+    input  logic                      w_ready,
+
+    // AXI4 write response
+    input  logic [SHM_AXI_ID_W-1:0]   b_id,
+    input  logic [1:0]                b_resp,
+    input  logic                      b_valid,
+    output logic                      b_ready,
+
+    // AXI4 read address
+    output logic [SHM_AXI_ID_W-1:0]   ar_id,
+    output logic [SHM_ADDR_W-1:0]     ar_addr,
+    output logic [7:0]                ar_len,
+    output logic [2:0]                ar_size,
+    output logic [1:0]                ar_burst,
+    output logic                      ar_lock,
+    output logic [3:0]                ar_cache,
+    output logic [2:0]                ar_prot,
+    output logic [3:0]                ar_qos,
+    output logic                      ar_valid,
+    input  logic                      ar_ready,
+
+    // AXI4 read data
+    input  logic [SHM_AXI_ID_W-1:0]   r_id,
+    input  logic [SHM_AXI_DATA_W-1:0] r_data,
+    input  logic [1:0]                r_resp,
+    input  logic                      r_last,
+    input  logic                      r_valid,
+    output logic                      r_ready,
+
+    // AXI4-Lite slave
+    input  logic [31:0]               lite_aw_addr,
+    input  logic                      lite_aw_valid,
+    output logic                      lite_aw_ready,
+    input  logic [31:0]               lite_w_data,
+    input  logic [3:0]                lite_w_strb,
+    input  logic                      lite_w_valid,
+    output logic                      lite_w_ready,
+    output logic [1:0]                lite_b_resp,
+    output logic                      lite_b_valid,
+    input  logic                      lite_b_ready,
+    input  logic [31:0]               lite_ar_addr,
+    input  logic                      lite_ar_valid,
+    output logic                      lite_ar_ready,
+    output logic [31:0]               lite_r_data,
+    output logic [1:0]                lite_r_resp,
+    output logic                      lite_r_valid,
+    input  logic                      lite_r_ready,
+
+    output logic                      irq_o
+);
+
+  localparam shm_cfg_t CFG = (BUILD == 1) ? SHM_CFG_SMALL : SHM_CFG_LARGE;
+
+  shm_axi_req_t  axi_req;
+  shm_axi_rsp_t  axi_rsp;
+  shm_lite_req_t lite_req;
+  shm_lite_rsp_t lite_rsp;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  shm_top #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .axi_req_o (axi_req),
+      .axi_rsp_i (axi_rsp),
+      .lite_req_i(lite_req),
+      .lite_rsp_o(lite_rsp),
+      .irq_o     (irq_o)
+  );
+
+  // ===========================================================================
+  // AXI4 master
+  // ===========================================================================
+
+  assign aw_id    = axi_req.aw.id;
+  assign aw_addr  = axi_req.aw.addr;
+  assign aw_len   = axi_req.aw.len;
+  assign aw_size  = axi_req.aw.size;
+  assign aw_burst = axi_req.aw.burst;
+  assign aw_lock  = axi_req.aw.lock;
+  assign aw_cache = axi_req.aw.cache;
+  assign aw_prot  = axi_req.aw.prot;
+  assign aw_qos   = axi_req.aw.qos;
+  assign aw_valid = axi_req.aw_valid;
+  assign w_data   = axi_req.w.data;
+  assign w_strb   = axi_req.w.strb;
+  assign w_last   = axi_req.w.last;
+  assign w_valid  = axi_req.w_valid;
+  assign b_ready  = axi_req.b_ready;
+  assign ar_id    = axi_req.ar.id;
+  assign ar_addr  = axi_req.ar.addr;
+  assign ar_len   = axi_req.ar.len;
+  assign ar_size  = axi_req.ar.size;
+  assign ar_burst = axi_req.ar.burst;
+  assign ar_lock  = axi_req.ar.lock;
+  assign ar_cache = axi_req.ar.cache;
+  assign ar_prot  = axi_req.ar.prot;
+  assign ar_qos   = axi_req.ar.qos;
+  assign ar_valid = axi_req.ar_valid;
+  assign r_ready  = axi_req.r_ready;
+
+  assign axi_rsp.aw_ready = aw_ready;
+  assign axi_rsp.w_ready  = w_ready;
+  assign axi_rsp.b.id     = b_id;
+  assign axi_rsp.b.resp   = b_resp;
+  assign axi_rsp.b_valid  = b_valid;
+  assign axi_rsp.ar_ready = ar_ready;
+  assign axi_rsp.r.id     = r_id;
+  assign axi_rsp.r.data   = r_data;
+  assign axi_rsp.r.resp   = r_resp;
+  assign axi_rsp.r.last   = r_last;
+  assign axi_rsp.r_valid  = r_valid;
+
+  // ===========================================================================
+  // AXI4-Lite slave
+  // ===========================================================================
+
+  assign lite_req.aw.addr  = lite_aw_addr;
+  assign lite_req.aw.prot  = 3'b000;
+  assign lite_req.aw_valid = lite_aw_valid;
+  assign lite_req.w.data   = lite_w_data;
+  assign lite_req.w.strb   = lite_w_strb;
+  assign lite_req.w_valid  = lite_w_valid;
+  assign lite_req.b_ready  = lite_b_ready;
+  assign lite_req.ar.addr  = lite_ar_addr;
+  assign lite_req.ar.prot  = 3'b000;
+  assign lite_req.ar_valid = lite_ar_valid;
+  assign lite_req.r_ready  = lite_r_ready;
+
+  assign lite_aw_ready = lite_rsp.aw_ready;
+  assign lite_w_ready  = lite_rsp.w_ready;
+  assign lite_b_resp   = lite_rsp.b_resp;
+  assign lite_b_valid  = lite_rsp.b_valid;
+  assign lite_ar_ready = lite_rsp.ar_ready;
+  assign lite_r_data   = lite_rsp.r.data;
+  assign lite_r_resp   = lite_rsp.r.resp;
+  assign lite_r_valid  = lite_rsp.r_valid;
+
+endmodule

@@ -16,7 +16,8 @@ reviewers worked concrete cases through it (operations that meet on the same
 state, full queues, errors and resets in mid-operation) and recomputed its cycle
 budgets. A second review of the plan followed with the same method. Every fault
 that was shown with a failing case is listed below with its fix and the test or
-run that covers it. A case marked "not built" concerns a function that this
+run that covers it. Test names are those of doc/test_plan.rst. A case marked
+"not built" concerns a function that this
 release does not contain. Its rule is in the specification and its test is in
 the test plan.
 
@@ -42,20 +43,20 @@ be wrong or a target missed, and Minor otherwise.
      - Major
      - Each candidate's RNTI mask is computed before the sort. Superseded in
        part by finding 12, which keeps failed candidates in the ranking.
-     - ``scl_crc_list2`` (engine testbench), ``crc_list2`` (top level)
+     - ``scl`` testbench (list-2 case), ``list2_crc_bit``
    * - 2
      - No check of K against E. E = 108 with A = 100 gives 16 RNTI-masked CRC
        bits without a position, and a hit is reported with an unchecked RNTI.
      - Major
      - Sizes with K above E and candidates with E of 0 or above 8,192 are
        skipped and counted in the set's completion.
-     - ``search_skip`` (top level), ``tb_search``
+     - ``search_corners``, ``search`` testbench
    * - 3
      - Normalizing after every metric update puts an 8-way minimum in the
        one-cycle frozen pair, so the large build needs about 1,861 cycles.
      - Major
      - Normalization only at sorts, with the rank-0 metric.
-     - ``perf_cycles`` (top level), ``scl_norm_max`` (engine testbench)
+     - ``perf_cycles``, ``scl`` testbench (all-maximum LLRs), ``search_corners``
    * - 4
      - First-free-slot dispatch, 200-cycle construction and a small reorder
        window leave the engines at about 82% busy.
@@ -63,7 +64,7 @@ be wrong or a target missed, and Minor otherwise.
      - Dispatch to an idle engine, else the one with fewer occupied slots, else
        the one predicted to finish first. Construction at 16 entries a cycle.
        Reorder window of 16 jobs.
-     - ``perf_busy`` (top level)
+     - ``perf_busy``
    * - 5
      - Reset in mid-traffic with a hit write half sent and two LLR bursts
        outstanding. Stale read data is taken as the next job's LLRs and the
@@ -72,7 +73,7 @@ be wrong or a target missed, and Minor otherwise.
      - ``rst_ni`` must be asserted together with the AXI fabric and
        register-bus resets (specification section 2.4). The testbench resets its
        memory model and register driver in the same cycle.
-     - ``reset_mid_traffic`` (top level)
+     - ``reset_midtraffic``
    * - 6
      - PBCH descrambling started the Gold sequence at c(0) and ignored the
        offset v M, and a one-step generator is too slow for the 1,600-step start.
@@ -86,14 +87,14 @@ be wrong or a target missed, and Minor otherwise.
      - Major
      - FENCE records every other ring's producer index when read and completes
        once those rings have completed every descriptor below it.
-     - ``fence_unfetched`` (top level), ``tb_regs``
+     - ``fence_unfetched``, ``regs`` testbench
    * - 8
      - The large build's LLR stages, 6 rows of 2,048 bits, tile into 128
        register-file macros at about 9% use.
      - Major
      - The RAM wrapper maps an instance onto macros only when it is at least
        half as deep as the macro. Otherwise it stays in flops.
-     - ``tb_common`` (mapping), synthesis macro count (``make synth``)
+     - ``common`` testbench (mapping), macro count of ``make synth``
    * - 9
      - The triangular channel interleaver cannot read a 32-bit column from a
        word-wide RAM, so E = 8,192 takes 7,931 reads.
@@ -105,12 +106,12 @@ be wrong or a target missed, and Minor otherwise.
        size-10 DCI also hit at size 6.
      - Minor
      - Padding positions are known zeros.
-     - ``search_sizes_6_10`` (top level)
+     - ``search_corners``, ``search`` testbench
    * - 11
      - Repetition combining saturated at 8 bits and could give -128.
      - Minor
      - Symmetric saturation at +/-127.
-     - ``rrec_saturation`` (top level), ``tb_rrec``
+     - ``rep_saturation``, ``rrec`` testbench
    * - 12
      - Removing the failing child of every parent at each CRC bit leaves only
        passing paths after the last CRC bit, so noise decodes as a hit with a
@@ -120,8 +121,11 @@ be wrong or a target missed, and Minor otherwise.
      - Failing candidates are marked failed and ranked by metric like any
        other. Descendants of a failed path stay failed. Early exit when every
        survivor has failed. Only unfailed paths are selected (specification
-       sections 6.5 and 6.6).
-     - ``scl_noise_false_hit`` (engine testbench), ``search_noise`` (top level)
+       sections 6.5 and 6.6). Ranking passing candidates first would bring the
+       fault back, so a failed candidate can displace a passing one. The
+       engine testbench found this in 1 of about 6,000 noisy list-2 and list-4
+       frames of the reference model.
+     - ``scl`` testbench (noise-only K = 56 at list 8), ``search_blind``
    * - 13
      - An unsegmented encode with A = 100 and E = 8,128 fills the triangle
        (T = 127). Bank 30 of the (row + column) mod 32 banks receives 316 bits
@@ -138,7 +142,7 @@ be wrong or a target missed, and Minor otherwise.
      - The error takes effect when the failing job retires in expansion order.
        Earlier hits are written, later results are discarded, and the first
        failing candidate and the skips before it are reported.
-     - ``llr_error`` (top level), ``tb_search``
+     - ``dma_errors``, ``search`` testbench
    * - 15
      - Construction scanned all 1,024 reliability entries for every job, about
        83 cycles for N = 128, while an early-exit N = 128 decode lasts about 70,
@@ -146,11 +150,11 @@ be wrong or a target missed, and Minor otherwise.
      - Major
      - The reliability sequence is stored per N, so construction time scales
        with N.
-     - ``tb_cons`` (cycles per N), ``perf_busy`` (top level)
+     - ``cons`` testbench (cycles per N), ``perf_busy``
    * - 16
      - A completion for a descriptor that was never read carried a cookie the
        block did not have, and the value written was left to the designer.
      - Major
      - The cookie is written as 0 with COOKIE_VALID clear, so software
        identifies the job by ring and descriptor index.
-     - ``desc_error`` (top level), ``tb_regs``
+     - ``dma_errors``, ``regs`` testbench

@@ -96,6 +96,10 @@ ID Read client                    ID Write client
 R data is always accepted (RREADY is high whenever a read is outstanding), because
 a client issues a read only when it can take all of its data.
 
+Bursts of different clients interleave on every channel, and the block accepts
+R beats of different IDs interleaved. Reads and writes are
+not ordered against each other, even to the same address.
+
 An SLVERR or DECERR response on any beat of a read or write fails the request it
 belongs to. Section 5.5 gives the effect on the job.
 
@@ -105,8 +109,10 @@ belongs to. Section 5.5 gives the effect on the job.
 The slave has 32-bit addresses and data and decodes the low 12 bits. A write may
 present AW and W in either order or in the same cycle. The slave holds whichever
 arrives first and completes the write when both are present. It accepts one write
-and one read at a time. Byte strobes are honoured. An access to an unmapped
-address completes with SLVERR, and a read of it returns zero.
+and one read at a time. Byte strobes are honoured. A write to a read-only
+register is ignored and completes with OKAY. An access to an unmapped address,
+including the counters of an engine that the build does not have, completes
+with SLVERR, and a read of it returns zero.
 
 2.4 Reset
 ---------
@@ -115,8 +121,8 @@ The block has one reset domain. ``rst_ni`` is asserted asynchronously and must b
 deasserted synchronously to ``clk``. It must be asserted together with the reset of
 the AXI interconnect and of the register bus master, because a burst cut off by a
 reset is never resumed or completed. While ``rst_ni`` is low every AXI valid and
-ready output is low and every register holds its reset value. The first access in
-the cycle after ``rst_ni`` rises is accepted.
+ready output is low and every register holds its reset value. An access
+presented in the first cycle after ``rst_ni`` rises completes normally.
 
 3. Registers
 ============
@@ -181,7 +187,7 @@ reset and wrap at 2^32.
 Offset Name          Access Reset       Fields
 ====== ============= ====== =========== ==================================================
 +0x00  ENG_BUSY      RO     0x0         Cycles with a job in decode
-+0x04  ENG_JOBS      RO     0x0         Decode jobs finished
++0x04  ENG_JOBS      RO     0x0         Decode jobs finished, LLR errors included
 +0x08  ENG_EARLY     RO     0x0         Decode jobs ended by early exit
 ====== ============= ====== =========== ==================================================
 
@@ -314,10 +320,11 @@ modulo the ring size), laid out as in the table below.
 Word   Bits     Field
 ====== ======== ==============================================================
 0      [31:0]   Cookie, 0 when COOKIE_VALID is 0
-1      [15:0]   Descriptor index (the ring index at which it was read)
+1      [15:0]   Descriptor index (the free-running RING_CONS value at which
+                it was read)
 1      [17:16]  Ring
 1      [30]     COOKIE_VALID, the descriptor was read without error
-1      [31]     Phase, 1 on the first pass through the ring, inverted on every wrap
+1      [31]     Phase, the inverse of bit CPL_SIZE of CPL_PROD at the write
 2      [7:0]    Status
 2      [31:16]  Result count, hit records written by a search set
 3      [15:0]   Skipped count of a search set
@@ -379,7 +386,8 @@ record is written again after software restarts the ring.
 
 ``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE bit by bit. IRQ_STATUS.CPL is set
 when the number of completions written since it was last set reaches COAL_COUNT,
-or when COAL_TIMER cycles have passed since the oldest of those completions.
+or when COAL_TIMER cycles have passed since CPL_PROD was incremented for the
+oldest of those completions.
 Setting CPL restarts both the count and the timer. IRQ_STATUS.ERR is set at once
 by a descriptor read error or a completion write error.
 
@@ -393,12 +401,14 @@ candidate's size mask. Every job tries the set's enabled RNTIs together.
 For a size with payload A the padded size is A' = max(A, 12) and K = A' + 24. A
 job is not decoded, and counts as skipped, when K is above E or E is 0 or above
 8,192. A job whose LLR address, E and A equal those of an earlier job of the same
-set is a duplicate. It is neither decoded nor counted, and its result is the
-earlier job's, so a hit is reported once, at the earlier job.
+set is a duplicate. It is neither decoded nor counted as skipped, also when the
+earlier job was skipped, and its result is the earlier job's, so a hit is
+reported once, at the earlier job.
 
 Hit records are written in expansion order. When a set has more hits than its
 capacity, the first hits fill the buffer, the rest are dropped, and the set
-completes with OVERFLOW. The result count is the number of hit records written.
+completes with OVERFLOW. The result count is the number of hit records written,
+including any whose write failed.
 
 5.5 Errors
 ----------
@@ -447,7 +457,8 @@ gives the same hit records, bit for bit.
 N and the rate-matching mode follow 38.212 clause 5.3.1 with n_max = 9 and
 clause 5.4.1.1. Let n1 be ceil(log2 E) - 1 when E <= (9/8) 2^(ceil(log2 E) - 1)
 and K/E < 9/16, and ceil(log2 E) otherwise, and n2 = ceil(log2 (8K)). Then
-n = max(min(n1, n2, 9), 5) and N = 2^n. The mode is repetition when E >= N,
+n = max(min(n1, n2, 9), 5) and N = 2^n. Since K is at least 36 for a DCI, N
+is at least 64 for a search set. The mode is repetition when E >= N,
 puncturing when E < N and 16K <= 7E, and shortening otherwise.
 
 The frozen set is that of 38.212 clause 5.3.1.2 with n_PC = 0: the pre-frozen
@@ -532,7 +543,8 @@ disagree on a bit therefore continue on different children.
 
 Unless EE_DIS is set, decoding stops early, with no hit, after an information
 bit at which every surviving path has failed, or at which the metric limit is
-non-zero and the smallest surviving metric is above it. Early exit changes only
+non-zero and the smallest metric of the surviving paths, failed or not, is above
+it. Known-zero bits are not information bits for this rule. Early exit changes only
 the decode time and the ENG_EARLY counter, never a result.
 
 After the last bit the unfailed path with the smallest metric is selected, the

@@ -154,7 +154,8 @@ module shm_regs_csr
   assign rd_sel   = decode(rd_addr_i);
   assign wr_ring  = wr_addr_i[6:5];
   assign rd_ring  = rd_addr_i[6:5];
-  assign rd_eng   = rd_addr_i[4+:SHM_ENG_W];
+  // one engine has no index, so the decode alone keeps the read in range
+  assign rd_eng   = (NE > 1) ? rd_addr_i[4+:SHM_ENG_W] : '0;
   assign wr_err_o = (decode(wr_addr_i) == RegNone);
   assign rd_err_o = (rd_sel == RegNone);
 

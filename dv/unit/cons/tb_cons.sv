@@ -79,6 +79,11 @@ module tb_cons;
   int           cyc_count[16];
   int           mode_count[3];
 
+  // requests with fewer free positions than K, outside what a search set sends
+  int           overfull_pending = 0;
+  int           overfull_free;
+  int           overfull_done = 0;
+
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
@@ -187,7 +192,21 @@ module tb_cons;
       $display("%0d row kind %0d row %0d last %0d", cycle, wr.kind, wr.row, wr.last);
 `endif
       rows.push_back(wr);
-      if (wr.last) begin
+      if (wr.last && overfull_pending != 0) begin
+        int info;
+        info = 0;
+        foreach (rows[i])
+          if (rows[i].kind == SHM_CONS_ROLE)
+            for (int t = 0; t < SHM_ROW_LLRS; t++)
+              if (rows[i].data[t][1:0] == SHM_ROLE_INFO || rows[i].data[t][1:0] == SHM_ROLE_KZERO)
+                info++;
+        if (info != overfull_free)
+          report($sformatf("K above the free positions: %0d information positions, expected %0d",
+                           info, overfull_free));
+        overfull_pending--;
+        overfull_done++;
+        rows.delete();
+      end else if (wr.last) begin
         if (pending.size() == 0) begin
           report("rows without a request");
         end else begin
@@ -341,6 +360,40 @@ module tb_cons;
       end
     end
     if (pending.size() != 0) report($sformatf("%0d requests without a last row", pending.size()));
+
+    // K = 164 with E = 100 leaves 100 free positions after shortening, and the
+    // construction must still end, with every free position carrying information
+    begin
+      shm_cons_req_t req;
+      int            wait_cycles;
+      req         = '0;
+      req.k       = SHM_ENC_K_W'(164);
+      req.e       = SHM_E_W'(100);
+      req.n_log   = shm_n_log(req.k, req.e, 4'd9);
+      req.rm_mode = shm_rm_mode(req.k, req.e, req.n_log);
+      req.ilv_en  = 1'b1;
+      req.a       = SHM_A_W'(140);
+      req.a_pad   = SHM_A_W'(140);
+      req.crc_dci = 1'b1;
+      overfull_free    = 100;
+      overfull_pending = 1;
+      @(negedge clk);
+      dec_req       = req;
+      dec_req_valid = 1'b1;
+      #1;
+      while (!dec_req_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+      dec_req_valid <= 1'b0;
+      wait_cycles = 0;
+      while (overfull_done == 0 && wait_cycles < 2000) begin
+        @(posedge clk);
+        wait_cycles++;
+      end
+      if (overfull_done == 0) report("K above the free positions: no last row");
+    end
 
     // cycles per N
     $display("Construction cycles, request accepted to last row:");

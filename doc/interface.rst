@@ -499,11 +499,11 @@ sums s_i, g(a_i, a_(i+M), s_i) to its right child, and returns the partial sums
 
 All LLRs are 8-bit two's complement values in [-127, 127]:
 
-* f(a, b) = sign(a) sign(b) min(|a|, |b|), where the sign of 0 is positive;
+* f(a, b) = sign(a) sign(b) min(abs(a), abs(b)), where the sign of 0 is positive;
 * g(a, b, 0) = sat(b + a) and g(a, b, 1) = sat(b - a), saturated to [-127, 127].
 
 The hard decision of a leaf LLR l is 1 when l < 0 and 0 otherwise. The penalty of
-bit value v is |l| when v differs from the hard decision and 0 otherwise.
+bit value v is abs(l) when v differs from the hard decision and 0 otherwise.
 
 6.4 List decoding
 -----------------

@@ -27,7 +27,7 @@ module shm_dma_rd_align
     output shm_dma_rd_rsp_t                      rsp_o        [CLIENTS]
 );
 
-  localparam int unsigned Depth = CFG.read_bursts;
+  localparam int unsigned Depth = CFG.read_bursts + 1;
 
   typedef struct packed {
     logic [3:0]               offset;
@@ -54,8 +54,9 @@ module shm_dma_rd_align
       };
 
   // A request is pushed when its first burst issues, which needs a free burst
-  // slot, and every open request holds at least one open burst. At most
-  // seven others are open then, so the FIFO never overflows.
+  // slot. Its entry is popped one cycle after its last burst retires, so in
+  // that cycle a client can hold one entry more than it has bursts open. The
+  // extra place keeps a push in that cycle from being lost.
   for (genvar c = 0; c < CLIENTS; c++) begin : g_fifo
     shm_fifo #(
         .T    (request_t),

@@ -408,6 +408,8 @@ module shm_search
   logic                 release_valid;
   logic [SHM_ENG_W-1:0] release_engine;
   logic [SHM_WIN_W-1:0] release_tag;
+  logic                 unhold_valid;
+  logic [SHM_WIN_W-1:0] unhold_tag;
 
   shm_search_dispatch #(
       .CFG(CFG)
@@ -431,6 +433,8 @@ module shm_search
       .release_valid_i (release_valid),
       .release_engine_i(release_engine),
       .release_tag_i   (release_tag),
+      .unhold_valid_o  (unhold_valid),
+      .unhold_tag_o    (unhold_tag),
       .job_valid_o     (job_valid_o),
       .job_ready_i     (job_ready_i),
       .job_o           (job_o),
@@ -473,6 +477,8 @@ module shm_search
       .launch_tag_i        (launch_tag),
       .flush_valid_i       (flush_valid),
       .flush_tag_i         (flush_tag),
+      .unhold_valid_i      (unhold_valid),
+      .unhold_tag_i        (unhold_tag),
       .release_valid_o     (release_valid),
       .release_engine_o    (release_engine),
       .release_tag_o       (release_tag),

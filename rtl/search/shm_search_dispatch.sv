@@ -27,6 +27,8 @@ module shm_search_dispatch
     input  logic                                 release_valid_i,
     input  logic            [SHM_ENG_W-1:0]      release_engine_i,
     input  logic            [SHM_WIN_W-1:0]      release_tag_i,
+    output logic                                 unhold_valid_o,
+    output logic            [SHM_WIN_W-1:0]      unhold_tag_o,
     output logic                                 job_valid_o     [CFG.num_engines],
     input  logic                                 job_ready_i     [CFG.num_engines],
     output shm_slot_job_t                        job_o           [CFG.num_engines],
@@ -52,13 +54,17 @@ module shm_search_dispatch
   // sent to it is still waiting for its result, so a status update that lags
   // the job handshake can never let two jobs into one slot.
 
-  // A slot whose job was aborted gets no result. It stays taken until the
-  // abort of its ring ends, because only then are the engines known to hold
-  // nothing of that ring.
+  // A slot whose job was aborted gets no result. It is freed once the engine
+  // reports it free, which the engine does only after the slot's last fill
+  // row, so no row of the aborted job reaches the next one. The job's window
+  // tag is released in the same cycle, one slot a cycle.
 
   logic          [ SHM_SLOTS-1:0] busy_q       [NE];
   logic          [ SHM_SLOTS-1:0] killed_q     [NE];
+  logic          [ SHM_SLOTS-1:0] answered     [NE];
+  logic          [ SHM_SLOTS-1:0] dropped      [NE];
   logic          [SHM_RING_W-1:0] slot_ring_q  [NE] [SHM_SLOTS];
+  logic          [ SHM_WIN_W-1:0] slot_tag_q   [NE] [SHM_SLOTS];
   logic          [ SHM_SLOTS-1:0] free         [NE];
   logic          [           1:0] free_cnt     [NE];
   logic          [        NE-1:0] idle;
@@ -69,6 +75,9 @@ module shm_search_dispatch
   logic          [ SHM_ENG_W-1:0] out_engine_q;
   shm_slot_job_t                  out_q;
   logic                           sent;
+  logic                           drop;
+  logic          [ SHM_ENG_W-1:0] drop_engine;
+  logic                           drop_slot;
 
   always_comb begin
     sent = 1'b0;
@@ -79,11 +88,36 @@ module shm_search_dispatch
     end
   end
 
+  // lowest engine and slot first
+  always_comb begin
+    drop        = 1'b0;
+    drop_engine = '0;
+    drop_slot   = 1'b0;
+    for (int e = NE - 1; e >= 0; e--) begin
+      for (int s = SHM_SLOTS - 1; s >= 0; s--) begin
+        if (dropped[e][s]) begin
+          drop        = 1'b1;
+          drop_engine = SHM_ENG_W'(e);
+          drop_slot   = s[0];
+        end
+      end
+    end
+  end
+
+  assign unhold_valid_o = drop;
+  assign unhold_tag_o   = slot_tag_q[drop_engine][drop_slot];
+
   for (genvar e = 0; e < NE; e++) begin : g_engine
     assign free[e]     = ~busy_q[e] & eng_status_i[e].slot_free;
     assign free_cnt[e] = 2'(free[e][0]) + 2'(free[e][1]);
     assign idle[e]     = !eng_status_i[e].active && (free_cnt[e] == 2'd2);
     assign usable[e]   = free_cnt[e] != 2'd0;
+    assign dropped[e]  = killed_q[e] & eng_status_i[e].slot_free & ~answered[e];
+
+    for (genvar s = 0; s < SHM_SLOTS; s++) begin : g_slot
+      assign answered[e][s] = release_valid_i && (release_engine_i == SHM_ENG_W'(e))
+          && (slot_of_q[release_tag_i] == s[0]);
+    end
 
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -91,6 +125,7 @@ module shm_search_dispatch
         killed_q[e] <= '0;
         for (int s = 0; s < SHM_SLOTS; s++) begin
           slot_ring_q[e][s] <= '0;
+          slot_tag_q[e][s]  <= '0;
         end
       end else begin
         for (int s = 0; s < SHM_SLOTS; s++) begin
@@ -98,11 +133,11 @@ module shm_search_dispatch
             busy_q[e][s]      <= 1'b1;
             killed_q[e][s]    <= 1'b0;
             slot_ring_q[e][s] <= out_q.job.ring;
-          end else if (release_valid_i && (release_engine_i == SHM_ENG_W'(e))
-              && (slot_of_q[release_tag_i] == s[0])) begin
+            slot_tag_q[e][s]  <= out_q.job.tag;
+          end else if (answered[e][s]) begin
             busy_q[e][s]   <= 1'b0;
             killed_q[e][s] <= 1'b0;
-          end else if (killed_q[e][s] && !abort_i[slot_ring_q[e][s]]) begin
+          end else if (drop && (drop_engine == SHM_ENG_W'(e)) && (drop_slot == s[0])) begin
             busy_q[e][s]   <= 1'b0;
             killed_q[e][s] <= 1'b0;
           end else if (busy_q[e][s] && abort_i[slot_ring_q[e][s]]) begin
@@ -318,9 +353,22 @@ module shm_search_dispatch
   logic [ReqCountW-1:0] rrec_count_q[2];
   logic                 cons_pop;
   logic                 rrec_pop;
+  logic [          1:0] killed_ring;
 
   assign cons_pop = cons_req_valid_o && cons_req_ready_i;
   assign rrec_pop = rrec_req_valid_o && rrec_req_ready_i;
+
+  // a killed slot keeps its ring busy until it is freed
+  always_comb begin
+    killed_ring = '0;
+    for (int e = 0; e < NE; e++) begin
+      for (int s = 0; s < SHM_SLOTS; s++) begin
+        if (killed_q[e][s]) begin
+          killed_ring[slot_ring_q[e][s][0]] = 1'b1;
+        end
+      end
+    end
+  end
 
   for (genvar r = 0; r < 2; r++) begin : g_ring
     logic cons_push_mine;
@@ -344,7 +392,7 @@ module shm_search_dispatch
     end
 
     assign busy_o[r] = (out_valid_q && (out_q.job.ring == SHM_RING_W'(r)))
-        || (cons_count_q[r] != '0) || (rrec_count_q[r] != '0);
+        || (cons_count_q[r] != '0) || (rrec_count_q[r] != '0) || killed_ring[r];
   end
 
   // ===========================================================================
@@ -366,6 +414,35 @@ module shm_search_dispatch
     free_slot_only :
     assert property (@(posedge clk) disable iff (!rst_ni)
         job_valid_o[e] |-> eng_status_i[e].slot_free[job_o[e].slot] && !busy_q[e][job_o[e].slot]);
+
+    for (genvar s = 0; s < SHM_SLOTS; s++) begin : g_slot_check
+      killed_busy :
+      assert property (@(posedge clk) disable iff (!rst_ni) killed_q[e][s] |-> busy_q[e][s]);
+
+      killed_within_abort :
+      assert property (@(posedge clk) disable iff (!rst_ni)
+          killed_q[e][s] |-> abort_i[slot_ring_q[e][s]]);
+
+      // a slot freed by an abort is usable again within one cycle per freed slot
+      dropped_slot_freed :
+      assert property (@(posedge clk) disable iff (!rst_ni)
+          dropped[e][s] |-> ##[1:2 * NE] !busy_q[e][s]);
+
+      // an engine answers an aborted job only from a slot it still holds
+      answer_from_held_slot :
+      assert property (@(posedge clk) disable iff (!rst_ni)
+          killed_q[e][s] && answered[e][s] |-> !eng_status_i[e].slot_free[s]);
+    end
+  end
+
+  // the jobs in the slots carry distinct tags
+  for (genvar i = 0; i < NE * SHM_SLOTS; i++) begin : g_tag_check
+    for (genvar j = i + 1; j < NE * SHM_SLOTS; j++) begin : g_pair
+      unique_slot_tags :
+      assert property (@(posedge clk) disable iff (!rst_ni)
+          busy_q[i/SHM_SLOTS][i%SHM_SLOTS] && busy_q[j/SHM_SLOTS][j%SHM_SLOTS]
+          |-> slot_tag_q[i/SHM_SLOTS][i%SHM_SLOTS] != slot_tag_q[j/SHM_SLOTS][j%SHM_SLOTS]);
+    end
   end
 
   requests_fit :

@@ -27,6 +27,8 @@ module shm_search_window
     input  logic            [ SHM_WIN_W-1:0] launch_tag_i,
     input  logic                             flush_valid_i,
     input  logic            [ SHM_WIN_W-1:0] flush_tag_i,
+    input  logic                             unhold_valid_i,
+    input  logic            [ SHM_WIN_W-1:0] unhold_tag_i,
     output logic                             release_valid_o,
     output logic            [ SHM_ENG_W-1:0] release_engine_o,
     output logic            [ SHM_WIN_W-1:0] release_tag_o,
@@ -242,13 +244,13 @@ module shm_search_window
 
       // Dropped entries retire in order with nothing written. A tag whose job
       // an engine may still answer is held until the answer comes or the
-      // abort ends, when the engines hold nothing of that ring.
+      // engine frees the job's slot.
       for (int t = 0; t < Depth; t++) begin
         if (aborted[t]) begin
           drop_q[t] <= 1'b1;
           done_q[t] <= 1'b1;
           held_q[t] <= launched_q[t] && !(res_take && (res.tag == SHM_WIN_W'(t)));
-        end else if (held_q[t] && !abort_i[pbch_q[t]?SHM_RING_PBCH : SHM_RING_SEARCH]) begin
+        end else if (unhold_valid_i && (unhold_tag_i == SHM_WIN_W'(t))) begin
           held_q[t]     <= 1'b0;
           launched_q[t] <= 1'b0;
         end
@@ -499,6 +501,15 @@ module shm_search_window
   held_launched :
   assert property (@(posedge clk) disable iff (!rst_ni) (held_q & ~launched_q) == '0);
 
+  unhold_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) unhold_valid_i |-> held_q[unhold_tag_i]);
+
+  for (genvar t = 0; t < Depth; t++) begin : g_held
+    held_within_abort :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        held_q[t] |-> abort_i[pbch_q[t]?SHM_RING_PBCH : SHM_RING_SEARCH]);
+  end
+
   flush_unsent :
   assert property (@(posedge clk) disable iff (!rst_ni)
       flush_valid_i |-> !launched_q[flush_tag_i] && !done_q[flush_tag_i]);
@@ -509,6 +520,16 @@ module shm_search_window
 
   live_counted :
   assert property (@(posedge clk) disable iff (!rst_ni) $countones(live_q) == int'(count_q));
+
+  // the live entries run from the head, so they retire in allocation order
+  for (genvar t = 0; t < Depth; t++) begin : g_fifo_order
+    live_from_head :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        live_q[t] == ((t - int'(head_q) + Depth) % Depth < int'(count_q)));
+  end
+
+  retire_of_live :
+  assert property (@(posedge clk) disable iff (!rst_ni) retire |-> live_q[head_q]);
 
   hits_in_order :
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -6,6 +6,14 @@
 module tb_search;
   import shm_pkg::*;
 
+  // The checkers and models are testbench processes that update their own
+  // bookkeeping at once, so they use blocking assignments on the clock and
+  // counters that start from their declared values. The set and PBCH lists
+  // are marked both by the drivers and by the completion checker.
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off PROCASSINIT */
+  /* verilator lint_off MULTIDRIVENPROC */
+
   parameter int BUILD = 0;
 
   localparam shm_cfg_t CFG = (BUILD == 0) ? SHM_CFG_LARGE : SHM_CFG_SMALL;
@@ -84,7 +92,10 @@ module tb_search;
   logic            [SHM_RINGS-1:0][1:0] ring_prio;
   logic                                 pq_valid;
   logic                                 pq_ready;
+  // the PBCH record writes carry no tag to check
+  /* verilator lint_off UNUSEDSIGNAL */
   shm_dma_wr_req_t                      pq;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                 pd_valid;
   logic                                 pd_ready;
   shm_dma_wr_dat_t                      pd;
@@ -150,6 +161,10 @@ module tb_search;
   // Test data
   // ===========================================================================
 
+  // Class members are read through handles, which lint does not follow, and
+  // the classes belong to this testbench alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off DECLFILENAME */
   class outcome_c;
     shm_dec_status_e                 status;
     logic            [SHM_A_MAX-1:0] payload;
@@ -190,6 +205,8 @@ module tb_search;
     shm_cpl_req_t          exp_cpl;
     int                    exp_jobs;
   endclass
+  /* verilator lint_on DECLFILENAME */
+  /* verilator lint_on UNUSEDSIGNAL */
 
   set_c             sets          [$];
   outcome_c         outcomes      [logic [53:0]];
@@ -211,11 +228,14 @@ module tb_search;
     return {rnti, limit};
   endfunction
 
+  // a job is traced by its RNTIs and limit alone
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int set_of_job(shm_dec_job_t j);
     logic [79:0] sig;
     sig = sig_of(j.rnti, j.metric_limit);
     return set_by_sig.exists(sig) ? set_by_sig[sig] : -1;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Reference rules
@@ -248,12 +268,12 @@ module tb_search;
     return (a < 12) ? 12 : a;
   endfunction
 
-  function automatic logic [255:0] record_of(set_c s, int j, int size, outcome_c o);
+  function automatic logic [255:0] record_of(set_c s, logic [7:0] j, int size, outcome_c o);
     logic [255:0] r;
     int a;
     a = int'(s.desc.size_a[size]);
     r = '0;
-    r[7:0] = 8'(j);
+    r[7:0] = j;
     r[9:8] = 2'(size);
     r[11:10] = o.rnti_idx;
     r[31:16] = s.desc.rnti[o.rnti_idx];
@@ -271,8 +291,8 @@ module tb_search;
     bit overflow;
     bit write_err;
     bit failed;
-    int fail_skipped;
-    int fail_j;
+    logic [15:0] fail_skipped;
+    logic [7:0] fail_j;
     s.exp_rec.delete();
     s.exp_jobs = 0;
     skipped = 0;
@@ -280,8 +300,8 @@ module tb_search;
     overflow = 0;
     write_err = 0;
     failed = 0;
-    fail_skipped = 0;
-    fail_j = 0;
+    fail_skipped = '0;
+    fail_j = '0;
     for (int j = 0; j < s.n; j++) begin
       for (int z = 0; z < 4; z++) begin
         logic [53:0] key;
@@ -319,12 +339,12 @@ module tb_search;
         case (outcomes[key].status)
           SHM_DEC_LLR_ERR: begin
             failed = 1;
-            fail_skipped = skipped;
-            fail_j = j;
+            fail_skipped = 16'(skipped);
+            fail_j = 8'(j);
           end
           SHM_DEC_HIT: begin
             if (hits < int'(s.desc.hit_cap)) begin
-              s.exp_rec.push_back(record_of(s, j, z, outcomes[key]));
+              s.exp_rec.push_back(record_of(s, 8'(j), z, outcomes[key]));
               if (hits == s.write_err_h) write_err = 1;
               hits++;
             end else begin
@@ -348,8 +368,8 @@ module tb_search;
       s.exp_cpl.skipped = '0;
     end else if (failed) begin
       s.exp_cpl.status   = SHM_ST_READ_ERR;
-      s.exp_cpl.skipped  = 16'(fail_skipped);
-      s.exp_cpl.fail_idx = 8'(fail_j);
+      s.exp_cpl.skipped  = fail_skipped;
+      s.exp_cpl.fail_idx = fail_j;
     end else if (write_err) begin
       s.exp_cpl.status = SHM_ST_WRITE_ERR;
     end else if (overflow) begin
@@ -767,6 +787,7 @@ module tb_search;
   int pbch_gap = 0;
   int pbch_cpl_count = 0;
   bit pbch_hold = 0;
+  bit pbch_fast = 0;
 
   // at most four jobs of a ring are open in the tracker
   always @(posedge clk) begin
@@ -777,7 +798,8 @@ module tb_search;
     end else begin
       if (pb_valid && pb_ready) begin
         pbch_next = pbch_next + 1;
-        pbch_gap  = $urandom_range(0, 3) == 0 ? $urandom_range(0, 4000) : $urandom_range(0, 40);
+        pbch_gap = ($urandom_range(0, 3) == 0 && !pbch_fast) ? $urandom_range(0, 4000) :
+            $urandom_range(0, 40);
       end
       if (pbch_gap > 0) pbch_gap = pbch_gap - 1;
       if (abort[1]) begin
@@ -822,9 +844,10 @@ module tb_search;
     longint at;
   } pbch_rsp_t;
 
-  int        pwr_queue        [$];
-  pbch_rsp_t prsp_queue       [$];
+  int        pwr_queue          [$];
+  pbch_rsp_t prsp_queue         [$];
   int        pbch_records = 0;
+  bit        pbch_rsp_stall = 0;
 
   localparam int Fields = 10;
   string field_name[Fields] = '{
@@ -896,7 +919,7 @@ module tb_search;
         end
       end
       ps_valid <= 1'b0;
-      if (prsp_queue.size() > 0 && cycle >= prsp_queue[0].at) begin
+      if (prsp_queue.size() > 0 && cycle >= prsp_queue[0].at && !pbch_rsp_stall) begin
         pbch_rsp_t p;
         p = prsp_queue.pop_front();
         ps_valid <= 1'b1;
@@ -966,23 +989,27 @@ module tb_search;
   // Engines and slot preparation
   // ===========================================================================
 
-  bit                  eng_busy         [NE] [2];
-  shm_dec_job_t        eng_job          [NE] [2];
-  bit                  eng_cons         [NE] [2];
-  bit                  eng_rrec         [NE] [2];
-  longint              eng_ready        [NE] [2];
-  int                  eng_res_slot     [NE];
-  bit                  in_engine        [16];
-  logic         [15:0] eng_remaining    [NE];
-  int                  eng_linger       [NE];
-  int                  tag_set          [16];
-  bit                  eng_dead         [NE] [2];
-  logic         [ 1:0] eng_dead_ring    [NE] [2];
-  int                  abort_age        [ 2];
-  int                  abort_delay      [ 2];
-  bit                  eng_abort        [ 2];
-  int                  kills = 0;
-  int                  late_results = 0;
+  bit                           eng_busy         [NE] [2];
+  shm_dec_job_t                 eng_job          [NE] [2];
+  bit                           eng_cons         [NE] [2];
+  bit                           eng_rrec         [NE] [2];
+  longint                       eng_ready        [NE] [2];
+  int                           eng_res_slot     [NE];
+  bit                           in_engine        [16];
+  logic         [         15:0] eng_remaining    [NE];
+  int                           eng_linger       [NE];
+  int                           tag_set          [16];
+  bit                           eng_dead         [NE] [2];
+  int                           abort_age        [ 2];
+  int                           abort_delay      [ 2];
+  bit                           eng_abort        [ 2];
+  int                           kills = 0;
+  int                           late_results = 0;
+  int                           dead_age         [NE] [2];
+  logic         [SHM_WIN_W-1:0] dead_tag         [NE] [2];
+  int                           slot_reuse = 0;
+  int                           tag_reuse = 0;
+  bit                           tag_was_held     [16];
 
   // the engine model sees an abort a few cycles late, so results may still
   // come around it
@@ -997,6 +1024,44 @@ module tb_search;
       eng_abort[r] = abort[r] && (abort_age[r] > abort_delay[r]);
     end
   end
+
+  // ring of the last job that left a slot, killed or answered, during the
+  // abort of its ring, or -1
+  int last_kill_ring[NE][2];
+
+
+  // tags held by an abort and allocated again while it lasts
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < 16; t++) tag_was_held[t] = 0;
+      for (int g = 0; g < NE; g++) for (int z = 0; z < 2; z++) last_kill_ring[g][z] = -1;
+    end else begin
+      if (dut.u_window.alloc_valid_i && tag_was_held[dut.u_window.alloc_tag_o]) begin
+        if (abort[0] || abort[1]) tag_reuse++;
+        tag_was_held[dut.u_window.alloc_tag_o] = 0;
+      end
+      for (int t = 0; t < CFG.reorder_depth; t++) begin
+        if (dut.u_window.held_q[t]) tag_was_held[t] = 1;
+      end
+      for (int g = 0; g < NE; g++) begin
+        for (int z = 0; z < 2; z++) begin
+          if (last_kill_ring[g][z] >= 0 && !abort[last_kill_ring[g][z]]) last_kill_ring[g][z] = -1;
+        end
+      end
+    end
+  end
+
+  // a job of the ring in a slot whose fill requests are not all taken, which
+  // the abort will kill rather than let answer
+  function automatic bit unfilled_job(int r);
+    for (int g = 0; g < NE; g++) begin
+      for (int z = 0; z < 2; z++) begin
+        if (eng_busy[g][z] && int'(eng_job[g][z].ring) == r && !(eng_cons[g][z] && eng_rrec[g][z]))
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   function automatic bit engine_quiet(int r);
     for (int g = 0; g < NE; g++) begin
@@ -1023,6 +1088,8 @@ module tb_search;
 
   int pbch_dispatched[int];
 
+  // the search-set fields of a PBCH job are not defined
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic void check_pbch_job(shm_dec_job_t j);
     int id;
     id = int'((j.llr_addr - PbchLlrBase) >> 12);
@@ -1040,6 +1107,7 @@ module tb_search;
         || j.rnti[0] != 16'h0)
       error($sformatf("PBCH %0d job fields", id));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic void check_job(shm_dec_job_t j);
     logic [53:0] key;
@@ -1087,6 +1155,7 @@ module tb_search;
           eng_rrec[g][z]  <= 1'b0;
           eng_ready[g][z] <= 0;
           eng_dead[g][z]  <= 1'b0;
+          dead_age[g][z] = 0;
         end
       end
       for (int t = 0; t < 16; t++) in_engine[t] = 0;
@@ -1101,9 +1170,9 @@ module tb_search;
       // construction and rate-recovery requests follow their job
       if (cq_valid && cq_ready) begin
         int g;
-        int z;
+        bit z;
         g = int'(cq.engine);
-        z = int'(cq.slot);
+        z = cq.slot;
         if (g >= NE || !eng_busy[g][z] || eng_cons[g][z]) error("cons request for no job");
         else if (cq.encode || !cq.ilv_en || cq.crc_dci != !eng_job[g][z].pbch ||
                  cq.ring != eng_job[g][z].ring || cq.n_pc != 0 || cq.n_pc_wm ||
@@ -1115,9 +1184,9 @@ module tb_search;
       end
       if (rr_valid && rr_ready) begin
         int g;
-        int z;
+        bit z;
         g = int'(rr.engine);
-        z = int'(rr.slot);
+        z = rr.slot;
         if (g >= NE || !eng_busy[g][z] || eng_rrec[g][z]) error("rrec request for no job");
         else if (rr.llr_addr != eng_job[g][z].llr_addr || rr.e != eng_job[g][z].e ||
                  rr.ring != eng_job[g][z].ring ||
@@ -1129,9 +1198,12 @@ module tb_search;
       for (int g = 0; g < NE; g++) begin
         // job acceptance
         if (job_valid[g] && job_ready[g]) begin
-          int z;
-          z = int'(job[g].slot);
-          if (eng_dead[g][z]) error("job sent to a killed slot before its abort ended");
+          bit z;
+          z = job[g].slot;
+          if (eng_dead[g][z]) error("job sent to a killed slot before the unit freed it");
+          if (last_kill_ring[g][z] >= 0 && abort[last_kill_ring[g][z]]
+              && last_kill_ring[g][z] != int'(job[g].job.ring))
+            slot_reuse++;
           check_job(job[g].job);
           if (in_engine[job[g].job.tag]) error("tag already in an engine");
           for (int t = 0; t < 16; t++) begin
@@ -1149,16 +1221,30 @@ module tb_search;
         // slots of an aborted ring are freed once filled, without a result,
         // and a filled one may still answer before the engine sees the abort
         for (int z = 0; z < 2; z++) begin
-          if (eng_busy[g][z] && abort[eng_job[g][z].ring[0]] && !eng_abort[eng_job[g][z].ring[0]]
+          if (eng_busy[g][z] && abort[eng_job[g][z].ring] && !eng_abort[eng_job[g][z].ring[0]]
               && eng_ready[g][z] < (longint'(1) << 60) && eng_ready[g][z] > cycle)
             eng_ready[g][z] <= cycle;
-          if (eng_dead[g][z] && !abort[eng_dead_ring[g][z]]) eng_dead[g][z] <= 1'b0;
+          // the unit takes a killed slot back one slot a cycle, with the tag of its job
+          if (eng_dead[g][z]) begin
+            if (!dut.u_dispatch.busy_q[g][z]) begin
+              eng_dead[g][z] <= 1'b0;
+              if (dut.u_window.held_q[dead_tag[g][z]])
+                error($sformatf("tag %0d still held after its slot was freed", dead_tag[g][z]));
+            end else if (dead_age[g][z] > 2 * NE + 1) begin
+              error($sformatf(
+                    "engine %0d slot %0d not freed %0d cycles after its kill", g, z, dead_age[g][z]
+                    ));
+            end
+            dead_age[g][z]++;
+          end
           if (eng_busy[g][z] && eng_abort[eng_job[g][z].ring[0]] && eng_cons[g][z] &&
               eng_rrec[g][z] && !(res_valid[g] && eng_res_slot[g] == z) &&
               !(job_valid[g] && job_ready[g] && job[g].slot == z[0])) begin
-            eng_busy[g][z]      <= 1'b0;
-            eng_dead[g][z]      <= 1'b1;
-            eng_dead_ring[g][z] <= eng_job[g][z].ring;
+            eng_busy[g][z] <= 1'b0;
+            eng_dead[g][z] <= 1'b1;
+            dead_age[g][z] = 0;
+            dead_tag[g][z] = eng_job[g][z].tag;
+            last_kill_ring[g][z] = int'(eng_job[g][z].ring);
             in_engine[eng_job[g][z].tag] = 0;
             kills++;
           end
@@ -1168,6 +1254,8 @@ module tb_search;
         if (res_valid[g] && res_ready[g]) begin
           res_valid[g] <= 1'b0;
           eng_busy[g][eng_res_slot[g]] <= 1'b0;
+          if (abort[eng_job[g][eng_res_slot[g]].ring])
+            last_kill_ring[g][eng_res_slot[g]] = int'(eng_job[g][eng_res_slot[g]].ring);
           eng_linger[g] <= ($urandom_range(0, 1) != 0) ? $urandom_range(1, 6) : 0;
           in_engine[res[g].tag] = 0;
         end else if (!res_valid[g]) begin
@@ -1192,7 +1280,7 @@ module tb_search;
                 r.rnti_idx = outcomes[key].rnti_idx;
                 r.early_exit = outcomes[key].early;
               end
-              if (abort[eng_job[g][z].ring[0]]) late_results++;
+              if (abort[eng_job[g][z].ring]) late_results++;
               res_valid[g] <= 1'b1;
               res[g] <= r;
               eng_res_slot[g] = z;
@@ -1251,10 +1339,10 @@ module tb_search;
       out_held = any && !(job_valid[g_now] && job_ready[g_now]);
     end
     for (int g = 0; g < NE; g++) begin
-      snap_free[g] = int'(!eng_busy[g][0] && !eng_dead[g][0])
-          + int'(!eng_busy[g][1] && !eng_dead[g][1]);
+      snap_free[g] = int'(!eng_busy[g][0] && !(eng_dead[g][0] && dut.u_dispatch.busy_q[g][0]))
+          + int'(!eng_busy[g][1] && !(eng_dead[g][1] && dut.u_dispatch.busy_q[g][1]));
       snap_idle[g] = !eng_status[g].active && snap_free[g] == 2;
-      snap_low[g] = !eng_busy[g][0] && !eng_dead[g][0];
+      snap_low[g] = !eng_busy[g][0] && !(eng_dead[g][0] && dut.u_dispatch.busy_q[g][0]);
       snap_rem[g] = eng_status[g].remaining;
     end
   end
@@ -1308,7 +1396,7 @@ module tb_search;
             e = 0;
             prio_cases[1]++;
           end else begin
-            e = !last_pbch_tb;
+            e = int'(!last_pbch_tb);
             prio_cases[2]++;
             prio_turns[e]++;
           end
@@ -1335,8 +1423,9 @@ module tb_search;
     longint     at;
   } wr_rsp_t;
 
-  wr_req_t         wr_queue    [$];
-  wr_rsp_t         rsp_queue   [$];
+  wr_req_t         wr_queue          [$];
+  wr_rsp_t         rsp_queue         [$];
+  bit              hit_rsp_stall = 0;
   logic    [127:0] wr_low;
   int              wr_beat = 0;
   int              records = 0;
@@ -1402,7 +1491,7 @@ module tb_search;
         end
       end
       ws_valid <= 1'b0;
-      if (rsp_queue.size() > 0 && cycle >= rsp_queue[0].at) begin
+      if (rsp_queue.size() > 0 && cycle >= rsp_queue[0].at && !hit_rsp_stall) begin
         ws_valid <= 1'b1;
         ws.tag   <= rsp_queue[0].tag;
         ws.err   <= rsp_queue[0].err;
@@ -1787,6 +1876,62 @@ module tb_search;
     end
   endtask
 
+  // An abort held open by write responses that do not come, while the other
+  // ring keeps going. Its jobs must take the slots and tags that the aborted
+  // jobs leave, long before the abort ends.
+  localparam int HoldOpen = 4000;
+
+  int held_other_jobs[2];
+  int held_slot_reuse[2];
+  int held_tag_reuse [2];
+
+  task automatic abort_held_open(int r);
+    longint start;
+    int other_jobs;
+    int slots_before;
+    int tags_before;
+    for (int i = 0; i < 3; i++) busy_set();
+    for (int i = 0; i < ((r == 0) ? 40 : 8); i++) random_pbch();
+    pbch_fast = 1;
+    start = cycle;
+    while (!(unfilled_job(
+        r
+    ) && (r == 0 ? (wr_queue.size() > 0 || rsp_queue.size() > 0) :
+          (pwr_queue.size() > 0 || prsp_queue.size() > 0))) && cycle - start < 40000)
+      @(posedge clk);
+    if (!unfilled_job(r)) error($sformatf("held abort of ring %0d found no job being filled", r));
+    if (r == 0) hit_rsp_stall = 1;
+    else pbch_rsp_stall = 1;
+    abort[r] <= 1'b1;
+    slots_before = slot_reuse;
+    tags_before  = tag_reuse;
+    other_jobs   = 0;
+    repeat (HoldOpen) begin
+      @(posedge clk);
+      for (int g = 0; g < NE; g++)
+      if (job_valid[g] && job_ready[g] && int'(job[g].job.ring) != r) other_jobs++;
+      if (quiet[r] != 0) error($sformatf("abort of ring %0d ended its wait while held open", r));
+    end
+    held_other_jobs[r] = other_jobs;
+    held_slot_reuse[r] = slot_reuse - slots_before;
+    held_tag_reuse[r]  = tag_reuse - tags_before;
+    hit_rsp_stall      = 0;
+    pbch_rsp_stall     = 0;
+    pbch_fast          = 0;
+    start              = cycle;
+    while (!(quiet[r] >= 4 && eng_abort[r] && engine_quiet(
+        r
+    ))) begin
+      if (cycle - start > 20000) begin
+        error($sformatf("held abort of ring %0d never went quiet", r));
+        break;
+      end
+      @(posedge clk);
+    end
+    abort[r] <= 1'b0;
+    repeat (2) @(posedge clk);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1821,6 +1966,10 @@ module tb_search;
       for (int r = 0; r < 2; r++) abort_ring(r, round % Triggers);
     end
 
+    // aborts held open while the other ring runs
+    abort_held_open(1);
+    abort_held_open(0);
+
     // traffic after the last abort
     for (int i = 0; i < 4; i++) random_set();
     for (int i = 0; i < 6; i++) random_pbch();
@@ -1853,6 +2002,15 @@ module tb_search;
     if (prio_cases[0] == 0 || prio_cases[1] == 0) error("ring priority not seen in both orders");
     if (prio_turns[0] == 0 || prio_turns[1] == 0) error("equal priorities never took turns");
     if (kills == 0) error("no engine slot was killed by an abort");
+    for (int r = 0; r < 2; r++) begin
+      $display(
+          "  abort of ring %0d held open %0d cycles: %0d jobs of the other ring, %0d into freed slots, %0d freed tags reused",
+          r, HoldOpen, held_other_jobs[r], held_slot_reuse[r], held_tag_reuse[r]);
+      if (held_other_jobs[r] == 0 || held_slot_reuse[r] == 0 || held_tag_reuse[r] == 0)
+        error($sformatf("the abort of ring %0d held open kept slots or tags from the other ring", r
+              ));
+    end
+    $display("  slots freed by an abort reused during it: %0d, tags: %0d", slot_reuse, tag_reuse);
     if (late_results == 0) error("no result came from an engine around an abort");
     begin
       int st_seen[int];

@@ -218,6 +218,10 @@ module shm_dma_rd
   r_id_in_range :
   assert property (@(posedge clk) disable iff (!rst_ni)
       r_valid_i |-> r_i.id < SHM_AXI_ID_W'(Clients));
+
+  ar_in_page :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ar_valid_o |-> ar_o.len[7:4] == '0 && {1'b0, ar_o.addr[11:4]} + 9'(ar_o.len[3:0]) < 9'd256);
   // verilog_format: on
 `endif
 

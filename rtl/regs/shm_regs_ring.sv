@@ -599,6 +599,15 @@ module shm_regs_ring
 
   flush_after_reads :
   assert property (@(posedge clk) disable iff (!rst_ni) flushing |-> slot_busy_q == '0);
+
+  // records leave in ring order, one descriptor index after the other
+  completes_in_ring_order :
+  assert property (@(posedge clk) disable iff (!rst_ni) head_valid_o |-> head_idx == done_idx_q);
+
+  done_index_steps :
+  assert property (@(posedge clk) disable iff (!rst_ni) head_pop_i |=> done_idx_q == $past(
+      done_idx_q
+  ) + 16'd1);
 `endif
 
 endmodule

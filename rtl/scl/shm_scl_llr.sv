@@ -198,6 +198,75 @@ module shm_scl_llr
 
   no_claim_during_write :
   assert property (@(posedge clk) disable iff (!rst_ni) claim_i |-> !apply_i);
+
+  // Lineage: a live path reads the rows that its own line of paths wrote
+  // last. A running write number stands for the data. Every bank row keeps
+  // the number of its last write, and every path the numbers that it
+  // expects, which a fork copies from the parent.
+  int unsigned             stamp_q;
+  int unsigned             bank_stamp_q[NP] [ 2][Depth];
+  int unsigned             path_stamp_q[NP] [ 2][Depth];
+  int unsigned             read_stamp_q[ 2] [NP][    2];
+  logic        [AddrW-1:0] read_addr_q [ 2];
+  logic        [      1:0] read_q;
+  logic                    lineage_ok;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamp_q      <= 1;
+      read_q       <= '0;
+      bank_stamp_q <= '{default: 0};
+      path_stamp_q <= '{default: 0};
+    end else begin
+      read_q <= {read_q[0], rd_valid_i};
+      if (rd_valid_i) begin
+        for (int b = 0; b < NP; b++) begin
+          for (int h = 0; h < 2; h++) begin
+            read_stamp_q[0][b][h] <= bank_stamp_q[b][h][rd_addr];
+          end
+        end
+        read_addr_q[0] <= rd_addr;
+      end
+      if (read_q[0]) begin
+        read_stamp_q[1] <= read_stamp_q[0];
+        read_addr_q[1]  <= read_addr_q[0];
+      end
+      if (wr_valid_i) begin
+        stamp_q <= stamp_q + 1;
+        for (int w = 0; w < NP; w++) begin
+          if (live_i[w]) begin
+            bank_stamp_q[w][wr_upper][wr_addr] <= stamp_q;
+            path_stamp_q[w][wr_upper][wr_addr] <= stamp_q;
+          end
+        end
+      end
+      if (init_i) begin
+        path_stamp_q <= '{default: 0};
+      end else if (apply_i) begin
+        for (int r = 0; r < NP; r++) begin
+          path_stamp_q[r] <= path_stamp_q[parent_i[r]];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    lineage_ok = 1'b1;
+    for (int l = 0; l < NP; l++) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int s = 0; s < RamN; s++) begin
+          if (live_i[l] && int'(ex_stage_i) == FirstRam + s
+              && path_stamp_q[l][h][read_addr_q[1]] != 0
+              && read_stamp_q[1][ptr_q[l][s]][h] != path_stamp_q[l][h][read_addr_q[1]]) begin
+            lineage_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  lazy_copy_lineage :
+  assert property (@(posedge clk) disable iff (!rst_ni) read_q[1] |-> lineage_ok);
 `endif
 
 endmodule

@@ -239,6 +239,13 @@ module shm_sort
   apply_after_select :
   assert property (@(posedge clk) disable iff (!rst_ni) apply_i |-> stage_c_q);
 
+  // the lazy-copy proof takes this as given
+  for (genvar r = 0; r < NP; r++) begin : g_parent
+    survivor_of_live_path :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        apply_i && sel_valid_q[r] |-> live_q[parent_o[r]]);
+  end
+
   no_add_during_sort :
   assert property (@(posedge clk) disable iff (!rst_ni) add_i |-> !apply_i && !init_i);
 `endif

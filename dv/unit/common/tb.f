@@ -1,3 +1,4 @@
+dv/unit/common/tb_waivers.vlt
 -f rtl/pkg/pkg.f
 -f rtl/common/common.f
 dv/unit/common/tb_common_fifo.sv

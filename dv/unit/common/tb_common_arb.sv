@@ -3,6 +3,10 @@
 // Priority and round-robin arbiter fairness check
 // =============================================================================
 
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
 module tb_common_arb #(
     parameter int unsigned N      = 5,
     parameter int unsigned CYCLES = 4000
@@ -54,7 +58,6 @@ module tb_common_arb #(
   int unsigned         cycle;
   int unsigned         wait_grants[N];
   int unsigned         grants     [N];
-  int unsigned         all_busy;
   logic        [N-1:0] hold_gnt;
   logic                hold;
   int unsigned         last_idx;
@@ -70,7 +73,6 @@ module tb_common_arb #(
     rr_ready = 1'b0;
     hold     = 1'b0;
     hold_gnt = '0;
-    all_busy = 0;
     last_idx = 0;
     accepted = '0;
     rotating = 1'b0;
@@ -158,7 +160,7 @@ module tb_common_arb #(
           end
           rotating = 1'b1;
         end
-        last_idx = rr_idx;
+        last_idx = 32'(rr_idx);
         for (int i = 0; i < N; i++) begin
           if (i == int'(rr_idx)) begin
             wait_grants[i] = 0;

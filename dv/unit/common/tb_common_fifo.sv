@@ -3,6 +3,10 @@
 // Random push/pop check of one FIFO configuration
 // =============================================================================
 
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
 module tb_common_fifo #(
     parameter int unsigned DEPTH        = 4,
     parameter bit          FALL_THROUGH = 1'b0,

@@ -3,6 +3,10 @@
 // Random read/write check of one 1R1W wrapper shape
 // =============================================================================
 
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
 module tb_common_ram_1r1w #(
     parameter int unsigned DEPTH         = 32,
     parameter int unsigned WIDTH         = 32,
@@ -108,7 +112,7 @@ module tb_common_ram_1r1w #(
       end else begin
         logic [AddrW-1:0] next_wr_addr;
         next_wr_addr = AddrW'($urandom_range(DEPTH - 1));
-        wr_en   <= $urandom_range(1);
+        wr_en   <= 1'($urandom_range(1));
         wr_addr <= next_wr_addr;
         wr_mask <= MASK_W'($urandom);
         rd_en   <= $urandom_range(2) != 0;

@@ -3,6 +3,10 @@
 // Random access check of one 1RW wrapper shape
 // =============================================================================
 
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
 module tb_common_ram_1rw #(
     parameter int unsigned DEPTH         = 256,
     parameter int unsigned WIDTH         = 32,
@@ -93,7 +97,7 @@ module tb_common_ram_1rw #(
         addr  <= AddrW'(cycle);
       end else begin
         en    <= $urandom_range(3) != 0;
-        wr_en <= $urandom_range(1);
+        wr_en <= 1'($urandom_range(1));
         addr  <= AddrW'($urandom_range(DEPTH - 1));
       end
       wr_data <= random_word();

@@ -3,6 +3,10 @@
 // Ordering and throughput check of the register slice
 // =============================================================================
 
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
 module tb_common_skid #(
     parameter int unsigned CYCLES = 4000
 ) (

@@ -3,6 +3,18 @@
 // Construction unit against the model and an encode reference
 // =============================================================================
 
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
+// Testbench variables are declared with their start value and then
+// changed by the processes that own them.
+/* verilator lint_off PROCASSINIT */
+
+// Testbench helpers keep values in int and whole-word variables and read
+// only the bits that matter.
+/* verilator lint_off UNUSEDSIGNAL */
+
 module tb_cons;
   import shm_pkg::*;
 
@@ -117,7 +129,7 @@ module tb_cons;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
+    if (cycle > longint'(WATCHDOG)) begin
       $display("FAIL watchdog after %0d cycles, %0d cases done", cycle, cases_done);
       $fatal(1, "FAIL watchdog");
     end
@@ -187,7 +199,7 @@ module tb_cons;
     int    n_log, mode, k, n, role_rows, ilv_rows, crc_init;
     int    seen_param;
     bit    seen_role[64];
-    bit    seen_ilv[16];
+    bit    seen_ilv[64];
     logic [SHM_ROW_LLRS*8-1:0] flat;
     string tag;
 
@@ -398,8 +410,8 @@ module tb_cons;
     c.k       = k;
     c.n_pc    = 0;
     c.n_wm    = 0;
-    c.engine  = req.engine;
-    c.slot    = req.slot;
+    c.engine  = int'(req.engine);
+    c.slot    = int'(req.slot);
     c.start   = cycle - 1;
     c.measure = idle;
     pending.push_back(c);
@@ -520,8 +532,8 @@ module tb_cons;
     c.k       = k;
     c.n_pc    = n_pc;
     c.n_wm    = n_wm;
-    c.engine  = req.engine;
-    c.slot    = req.slot;
+    c.engine  = int'(req.engine);
+    c.slot    = int'(req.slot);
     c.start   = cycle - 1;
     c.measure = idle;
     pending.push_back(c);
@@ -566,12 +578,33 @@ module tb_cons;
       if (wr_valid && wr.last) open_ring[last_ring.pop_front()]--;
       if (dec_req_valid && dec_req_ready) begin
         open_ring[dec_req.ring]++;
-        last_ring.push_back(dec_req.ring);
+        last_ring.push_back(int'(dec_req.ring));
       end
       if (enc_req_valid && enc_req_ready) begin
         open_ring[enc_req.ring]++;
-        last_ring.push_back(enc_req.ring);
+        last_ring.push_back(int'(enc_req.ring));
       end
+    end
+  end
+
+  // ===========================================================================
+  // Threshold scan out of reset
+  // ===========================================================================
+
+  // The scan holds no valid stage and reports nothing from reset to its first
+  // start. No port shows this, because the construction reads the scan only
+  // after a start, so the stages are read in the hierarchy.
+  bit scan_started = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      scan_started = 1'b0;
+    end else begin
+      if (!scan_started && (u_dut.u_count.issue_q || u_dut.u_count.s1_valid_q
+          || u_dut.u_count.s2_valid_q || u_dut.u_count.s3_valid_q
+          || u_dut.u_count.s4_valid_q || u_dut.u_count.done_o))
+        report("threshold scan active before its first start");
+      if (u_dut.u_count.start_i) scan_started = 1'b1;
     end
   end
 

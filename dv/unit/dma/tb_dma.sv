@@ -3,6 +3,14 @@
 // Unit testbench of the AXI4 master
 // =============================================================================
 
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
+// Testbench helpers keep values in int and whole-word variables and read
+// only the bits that matter.
+/* verilator lint_off UNUSEDSIGNAL */
+
 module tb_dma #(
     parameter int BUILD = 0
 );
@@ -212,7 +220,6 @@ module tb_dma #(
                                     input int unsigned skip);
     wr_item_t        item;
     logic     [31:0] addr;
-    string           what;
     addr = wr_next[to_err][c] + 32'(skip);
     item.addr = addr;
     item.len = len;

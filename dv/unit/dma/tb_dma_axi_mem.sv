@@ -3,6 +3,14 @@
 // AXI4 slave memory model with stalls and errors
 // =============================================================================
 
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
+// Testbench helpers keep values in int and whole-word variables and read
+// only the bits that matter.
+/* verilator lint_off UNUSEDSIGNAL */
+
 module tb_dma_axi_mem
   import shm_pkg::*;
   import tb_dma_pkg::*;

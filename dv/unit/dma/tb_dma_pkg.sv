@@ -3,6 +3,10 @@
 // Memory contents and error windows of the DMA testbench
 // =============================================================================
 
+// Testbench helpers keep values in int and whole-word variables and read
+// only the bits that matter.
+/* verilator lint_off UNUSEDSIGNAL */
+
 package tb_dma_pkg;
 
   // ===========================================================================

@@ -3,6 +3,22 @@
 // UCI encoder with construction against a bit-serial reference
 // =============================================================================
 
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
+// Testbench variables are declared with their start value and then
+// changed by the processes that own them.
+/* verilator lint_off PROCASSINIT */
+
+// Testbench helpers keep values in int and whole-word variables and read
+// only the bits that matter.
+/* verilator lint_off UNUSEDSIGNAL */
+
+// The job list is filled by the stimulus and marked done by the checker,
+// each process writing its own fields.
+/* verilator lint_off MULTIDRIVENPROC */
+
 module tb_enc;
   import shm_pkg::*;
 
@@ -160,7 +176,7 @@ module tb_enc;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
+    if (cycle > longint'(WATCHDOG)) begin
       $display("FAIL watchdog after %0d cycles", cycle);
       $fatal(1, "FAIL watchdog");
     end
@@ -260,12 +276,12 @@ module tb_enc;
     int    k = 0;
     bit    [4:0] y = '0;
     for (int i = 0; i < n; i++) begin
-      int role = roles[key][i];
+      int role = int'(roles[key][i]);
       bit u = 1'b0;
       y = {y[0], y[4:1]};
-      if (role == SHM_ROLE_PC) begin
+      if (role == int'(SHM_ROLE_PC)) begin
         u = y[0];
-      end else if (role == SHM_ROLE_INFO) begin
+      end else if (role == int'(SHM_ROLE_INFO)) begin
         u = c[k];
         k++;
         y[0] = y[0] ^ u;
@@ -537,7 +553,7 @@ module tb_enc;
         r.addr     = int'(pay_req.addr);
         r.beats    = (int'(pay_req.len) + 15) / 16;
         r.tag      = int'(pay_req.tag);
-        r.due      = cycle + (stall_pct == 0 ? 10 : $urandom_range(24, 4));
+        r.due      = cycle + ((stall_pct == 0) ? 64'd10 : 64'($urandom_range(24, 4)));
         r.err_beat = -1;
         if (job < 0) begin
           report($sformatf("payload read at %08h of no job", pay_req.addr));
@@ -633,7 +649,7 @@ module tb_enc;
                    ));
           if (write_beat == beats - 1) begin
             wresp_t r;
-            r.due = cycle + (stall_pct == 0 ? 8 : $urandom_range(20, 2));
+            r.due = cycle + ((stall_pct == 0) ? 64'd8 : 64'($urandom_range(20, 2)));
             r.tag = writes[0].tag;
             r.err = 1'b0;
             if (writes[0].job >= 0 && jobs[writes[0].job].write_err && !jobs[writes[0].job].err_sent) begin
@@ -816,7 +832,7 @@ module tb_enc;
   endtask
 
   task automatic drain(input string what);
-    longint limit = cycle + JOB_WAIT;
+    longint limit = cycle + longint'(JOB_WAIT);
     while ((exp_cpl.size() != 0 || enc_busy[SHM_RING_UCI]) && cycle < limit) @(posedge clk);
     if (exp_cpl.size() != 0) begin
       report($sformatf("%s: %0d jobs not completed", what, exp_cpl.size()));
@@ -854,7 +870,7 @@ module tb_enc;
     run(500, 3000);
     run(30, 100);
     if (at_write) begin
-      automatic longint limit = cycle + JOB_WAIT;
+      automatic longint limit = cycle + longint'(JOB_WAIT);
       while (writes.size() + wresps.size() == 0 && cycle < limit) @(posedge clk);
     end
     repeat (delay) @(posedge clk);
@@ -916,7 +932,7 @@ module tb_enc;
     wait (jobs.size() == first + count);
     drain("stream");
     $display("  cycles per job back to back, A=%0d E=%0d: %0d", a, e,
-             (jobs[first+count-1].done - jobs[first+1].done) / (count - 2));
+             (jobs[first+count-1].done - jobs[first+1].done) / (longint'(count) - 64'sd2));
   endtask
 
   initial begin

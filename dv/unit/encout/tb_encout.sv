@@ -3,6 +3,22 @@
 // Encoder output half against a bit-serial reference
 // =============================================================================
 
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
+// Testbench variables are declared with their start value and then
+// changed by the processes that own them.
+/* verilator lint_off PROCASSINIT */
+
+// Testbench helpers keep values in int and whole-word variables and read
+// only the bits that matter.
+/* verilator lint_off UNUSEDSIGNAL */
+
+// The job list is filled by the stimulus and marked done by the checker,
+// each process writing its own fields.
+/* verilator lint_off MULTIDRIVENPROC */
+
 module tb_encout;
   import shm_pkg::*;
 

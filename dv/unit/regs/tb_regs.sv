@@ -3,7 +3,21 @@
 // Self-checking unit testbench for shm_regs
 // =============================================================================
 
-`timescale 1ns / 1ps
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
+// Testbench variables are declared with their start value and then
+// changed by the processes that own them.
+/* verilator lint_off PROCASSINIT */
+
+// Testbench helpers keep values in int and whole-word variables and read
+// only the bits that matter.
+/* verilator lint_off UNUSEDSIGNAL */
+
+// The descriptor list is filled by the stimulus and updated by the
+// result and record checkers, each process writing its own fields.
+/* verilator lint_off MULTIDRIVENPROC */
 
 module tb_regs;
   import shm_pkg::*;
@@ -225,7 +239,6 @@ module tb_regs;
   int unsigned        ring_log            [4];
   int unsigned        cpl_base;
   int unsigned        cpl_log;
-  int unsigned        desc_err_seen;
   int unsigned        cpl_err_seen;
   int unsigned        cpl_err_addr;
   int                 desc_err_ring_q     [$];
@@ -370,8 +383,8 @@ module tb_regs;
     bit                 own;
 
     cap = 1 << cpl_log;
-    check_eq("record address", 64'(addr), 64'(cpl_base + 16 * (committed_total & (cap - 1))));
-    check_eq("record phase", 64'(d[63]), 64'(~((committed_total >> cpl_log) & 1) & 1));
+    check_eq("record address", 64'(addr), 64'(32'(cpl_base + 16 * (committed_total & (cap - 1)))));
+    check_eq("record phase", 64'(d[63]), 64'(32'(~((committed_total >> cpl_log) & 1) & 1)));
     check_eq("record reserved bits", 64'({d[61:50], d[79:72], d[127:120]}), 0);
 
     ring = int'(d[49:48]);
@@ -872,7 +885,6 @@ module tb_regs;
 
   int          r_ready_pct = 70;
   int          b_ready_pct = 70;
-  int unsigned rd_hs_cycle;
 
   task automatic bus_read(input logic [31:0] addr, output logic [31:0] data,
                           output logic [1:0] resp);
@@ -880,7 +892,6 @@ module tb_regs;
     lite_req.ar.addr  <= addr;
     lite_req.ar.prot  <= '0;
     do @(posedge clk); while (!lite_rsp.ar_ready);
-    rd_hs_cycle = cyc;
     eng_snap    = eng_cnt_next;
     lite_req.ar_valid <= 1'b0;
     do begin
@@ -1522,7 +1533,7 @@ module tb_regs;
     data = lite_rsp.r.data;
     lite_req.r_ready <= 1'b0;
     lite_req.b_ready <= 1'b0;
-    check_eq("read beside a write returns the old value", 64'(data), 32'h111);
+    check_eq("read beside a write returns the old value", 64'(data), 64'h111);
     idle_cycles(2);
     rd_check(COAL_TIMER, 32'h222);
     wr(COAL_TIMER, 0);
@@ -1626,7 +1637,7 @@ module tb_regs;
     int unsigned failed;
     // the third of six descriptors fails while later ones are in flight
     failed = posted_total[1] + 2;
-    for (int i = 0; i < 6; i++) post(1, (i % 2) ? SHM_DESC_NOP : SHM_DESC_PBCH, 0, i == 2);
+    for (int i = 0; i < 6; i++) post(1, (i % 2 != 0) ? SHM_DESC_NOP : SHM_DESC_PBCH, 0, i == 2);
     doorbell(1);
     wait (desc_err_ring_q.size() != 0);
     idle_cycles(5);
@@ -1634,7 +1645,7 @@ module tb_regs;
     rd_check(ring_reg(1, RING_STAT), 1);
     rd_check(ring_reg(1, RING_CONS), (failed + 1) & 32'hFFFF);
     rd(ERR_STATUS, data);
-    check_eq("ERR_STATUS after descriptor error", 64'(data), 32'h20);
+    check_eq("ERR_STATUS after descriptor error", 64'(data), 64'h20);
     rd(IRQ_STATUS, data);
     check_eq("IRQ_STATUS.ERR after descriptor error", 64'(data[1]), 1);
     idle_cycles(200);
@@ -1672,7 +1683,7 @@ module tb_regs;
     // the failed record is written again, to the same address
     wait (committed_total != prior);
     check_eq("rewrite address", 64'(cpl_err_addr),
-             64'(cpl_base + 16 * (prior & ((1 << cpl_log) - 1))));
+             64'(32'(cpl_base + 16 * (prior & ((1 << cpl_log) - 1)))));
     drain(20000);
   endtask
 
@@ -2031,7 +2042,7 @@ module tb_regs;
     for (int low = 1; low < 16; low += 7) post_pbch(864, 500, 8, 32'h2000 | 32'(low));
     flush_posts(1, 1);
     check_eq("PBCH descriptors completed", 64'(completed[1] - jobs_before),
-             64'(8 + lmax_values.size() + 3));
+             64'(32'(8 + lmax_values.size() + 3)));
   endtask
 
   // a decode result and an encode result in the same cycle, many times
@@ -2041,7 +2052,7 @@ module tb_regs;
     same_cycle_mode = 1'b1;
     for (int n = 0; n < 6; n++) begin
       for (int i = 0; i < 3; i++) begin
-        post(n % 2, (n % 2) ? SHM_DESC_PBCH : SHM_DESC_SEARCH);
+        post(n % 2, (n % 2 != 0) ? SHM_DESC_PBCH : SHM_DESC_SEARCH);
         post(2, SHM_DESC_UCI);
       end
       doorbell(n % 2);
@@ -2130,7 +2141,6 @@ module tb_regs;
   endtask
 
   task automatic test_abort_idle();
-    logic [31:0] data;
     wr(IRQ_STATUS, 7);
     wr(IRQ_ENABLE, 4);
     start_abort(1);
@@ -2425,7 +2435,6 @@ module tb_regs;
   endtask
 
   task automatic test_abort_random(int unsigned steps);
-    logic [31:0] data;
     for (int unsigned s = 0; s < steps; s++) begin
       int r;
       int n;

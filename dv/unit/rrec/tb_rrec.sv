@@ -3,6 +3,23 @@
 // Rate recovery unit testbench
 // =============================================================================
 
+// Testbench bookkeeping (counts, queues, expected values and model state) is
+// updated with blocking assignments in clocked processes.
+/* verilator lint_off BLKSEQ */
+
+// Testbench variables are declared with their start value and then
+// changed by the processes that own them.
+/* verilator lint_off PROCASSINIT */
+
+// Testbench helpers keep values in int and whole-word variables and read
+// only the bits that matter.
+/* verilator lint_off UNUSEDSIGNAL */
+
+// The stimulus, memory and checker processes share the job list, the
+// fetch pointer and the error count, each update made by the process
+// that sees its event.
+/* verilator lint_off MULTIDRIVENPROC */
+
 module tb_rrec;
   import shm_pkg::*;
 

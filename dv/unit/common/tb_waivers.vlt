@@ -1,0 +1,10 @@
+// =============================================================================
+// tb_waivers.vlt
+// Lint waivers of the common testbench
+// =============================================================================
+
+`verilator_config
+
+// The one-entry FIFO of the testbench makes the count bound of shm_fifo hold
+// by its width alone. No shipped build has a FIFO of depth 2^k - 1.
+lint_off -rule CMPCONST -file "*rtl/common/shm_fifo.sv" -match "*count_q <= CountW'(DEPTH)*"

@@ -18,7 +18,9 @@ budgets. A second review of the plan followed with the same method. Every fault
 that was shown with a failing case is listed below with its fix and the test or
 run that covers it. Test names are those of doc/test_plan.rst. Ring abort,
 PBCH decoding and UCI encoding were reviewed again in the same way when they
-were designed, and findings 17 to 20 come from that review.
+were designed, and findings 17 to 20 come from that review. Early exit was
+reviewed in the same way when a limit that grows with the bit index was
+proposed, and findings 21 to 26 come from that review.
 
 2. Findings
 ===========
@@ -195,4 +197,55 @@ be wrong or a target missed, and Minor otherwise.
        encode waits for the construction in progress and one more (specification
        section 7.4).
      - ``cons`` testbench
-
+   * - 21
+     - A shape table scaled the metric limit by bit-index segment, with entries
+       below 256 fitted on DCIs of A 40 only. At list 8, A 81 to 140, E 864 and
+       limit 34, a clean DCI with one wrong-sign LLR of magnitude 12 at bit 0
+       reaches its first information bit (127) with metric 12 against a
+       checkpoint limit of 11 and is rejected. At list 4, A 40 or a single
+       limit it is a hit.
+     - Major
+     - The shape table was dropped. It stopped noise-only decodes no earlier
+       than a single limit at any of the three operating points
+       (specification section 6.6), so the engine keeps its single limit, and
+       each point's prescribed limit is searched over every list size and
+       DCI sizes of 12 to 140 bits.
+     - ``make accuracy`` (settings search), model test of clean DCIs with one
+       wrong LLR, ``ee_search_p2``, ``ee_search_p3``
+   * - 22
+     - The noise-only decode-time target was not judged at any stated point or
+       by any test on the engine, and the specification's own estimate misses
+       it at P1 (85.2% of the full decode).
+     - Major
+     - Section 6.6 states the three points, their limits and the tests that
+       judge the target. The miss at P1 is a known issue.
+     - ``perf_noise_p1``, ``perf_noise_p2``, ``perf_noise_p3``
+   * - 23
+     - PBCH noise at list 8 with every path failed at bit 511, the last
+       information bit. EARLY_EXIT and ENG_EARLY could be read either way,
+       because no bit was left to skip.
+     - Minor
+     - EARLY_EXIT is set and ENG_EARLY counts the job also at the last
+       information bit (section 6.6).
+     - ``scl`` testbench, ``ee_counters``
+   * - 24
+     - ENG_JOBS and ENG_EARLY could not be predicted after an LLR read error
+       in a set, or for a finished early-exit result held when an abort of
+       its ring arrives.
+     - Minor
+     - Section 6.6 states when each counter increments, that a result held in
+       the first cycle of an abort is counted in neither, and which sums are
+       free because they depend on engine and bus timing.
+     - ``ee_counters``, ``abort_llr_error``
+   * - 25
+     - K is at least 36, so N 32 cannot be decoded from the ports, yet the
+       specification gave decode N as 32 to 512.
+     - Minor
+     - Decode N at the ports is 64 to 512 (section 1).
+     - None needed (wording)
+   * - 26
+     - Two figures of the early-exit section named no make target, and the
+       study and the settings used different frame counts without saying so.
+     - Minor
+     - Every figure of section 6.6 names its make target and frame count.
+     - None needed (wording)

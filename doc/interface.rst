@@ -31,10 +31,12 @@ Decode engines                2             1
 f/g elements per path         32            8
 Paths per engine              8             8
 List size per job             1, 2, 4, 8    1, 2, 4, 8
-Decode N                      32 to 512     32 to 512
+Decode N                      64 to 512     64 to 512
 Encode N                      32 to 1,024   32 to 1,024
 E                             1 to 8,192    1 to 8,192
 ============================= ============= =============
+
+Every decode job has K of at least 36 (section 6.1), so its N is at least 64.
 
 2. Ports
 ========
@@ -265,7 +267,7 @@ Word   Bits     Field
 3      [7:0]    Candidate count, 1 to 64
 3      [9:8]    List size code: 0, 1, 2, 3 for lists of 1, 2, 4, 8
 3      [12]     EE_DIS, disable early exit
-3      [31:16]  Metric limit, 0 disables the limit
+3      [31:16]  Metric limit T (section 6.6), 0 disables the limit
 4      [31:0]   Hit buffer address, 16-byte aligned
 5      [15:0]   Hit buffer capacity in records
 6      [31:0]   DCI sizes A0 to A3 in bytes 0 to 3, each 1 to 140, 0 if unused
@@ -289,7 +291,7 @@ Word   Bits     Field
 2      [31:0]   LLR address, any byte alignment
 3      [9:8]    List size code: 0, 1, 2, 3 for lists of 1, 2, 4, 8
 3      [12]     EE_DIS, disable early exit
-3      [31:16]  Metric limit, 0 disables the limit
+3      [31:16]  Metric limit T (section 6.6), 0 disables the limit
 4      [13:0]   E, the number of LLRs, 864
 5      [9:0]    Cell identity N_ID, 0 to 1,007
 5      [23:16]  L_max, 4, 8 or 64
@@ -404,8 +406,7 @@ Code   Name          Meaning
 A PBCH job writes one 16-byte record at its result address in one beat, laid
 out as in the table below. The bits are those of 38.212 clause 7.1.1 after the
 block has removed the scrambling and the interleaving (section 6.7). When the
-block fails its CRC or its metric is above the limit, every field except
-EARLY_EXIT is zero.
+job is not a hit (section 6.6), every field except EARLY_EXIT is zero.
 
 ====== ======== ==============================================================
 Word   Bits     Field
@@ -416,7 +417,7 @@ Word   Bits     Field
 1      [7:5]    a-bar_29 at bit 7, a-bar_30 at bit 6, a-bar_31 at bit 5. For L_max
                 of 64 these are SS/PBCH block index bits 5 to 3. For L_max of 4
                 or 8, bit 7 is k_SSB bit 4 and bits 6 and 5 are reserved bits
-1      [8]      HIT, the block passed its CRC within the metric limit
+1      [8]      HIT, the job is a hit (section 6.6)
 1      [9]      EARLY_EXIT, the decode ended by early exit
 1      [31:16]  Path metric of the decoded path
 2 to 3          Reserved
@@ -573,6 +574,23 @@ hold any value. None is written after the ABORTED record of its job.
 An engine stops a job of the aborted ring at once. ENG_BUSY counts the cycles
 the job spent in decode, and ENG_JOBS and ENG_EARLY do not count it.
 
+An engine slot and a reorder-window entry that held a job of an aborted decode
+ring are given to the other decode ring as soon as the engine has dropped the
+job, not when the abort ends. The engine drops a job that was decoding, waiting
+in a loaded slot or holding its result in the first cycle of the abort, the
+first in which RING_STAT.ABORTING is set. A job whose construction rows or LLRs
+were still being loaded is dropped in the cycle after the last of them reaches
+its slot, because construction and rate recovery always finish a slot, and an
+LLR read issued before the abort is answered first. The slot is free for a job
+of the other ring from the second cycle after the drop, so that the job is
+offered to the engine from the third, and the job's window entry can be
+allocated again from the second cycle once the entries ahead of it have retired.
+Slots dropped in the same cycle are taken back one a cycle, lowest engine and
+slot first, which adds up to three cycles in the large build. A long wait for
+the aborted ring's outstanding AXI transfers therefore slows the other ring only
+through LLR reads issued before the abort, because later LLR reads of either
+ring return behind them on the same AXI ID.
+
 When the last ABORTED record has been written, ABORTING clears and
 RING_STAT.STOPPED, RING_STAT.ABORT_DONE and IRQ_STATUS.ABORT are set. The ring
 stays stopped until software writes 1 to RING_STAT.STOPPED. Jobs of the other
@@ -695,16 +713,123 @@ disagree on a bit therefore continue on different children.
 6.6 Early exit and selection
 ----------------------------
 
-Unless EE_DIS is set, decoding stops early, with no hit, after an information
-bit at which every surviving path has failed, or at which the metric limit is
-non-zero and the smallest metric of the surviving paths, failed or not, is above
-it. Known-zero bits are not information bits for this rule. Early exit changes only
-the decode time and the ENG_EARLY counter, never a result.
+After the sort at an information bit, let m be the smallest metric of the
+surviving paths, failed or not. Unless EE_DIS is set, decoding stops after the
+first sort at which every surviving path has failed, or at which the metric
+limit T (descriptor word 3 bits [31:16]) is not 0 and m is above T. Known-zero
+bits are not information bits for this rule. EARLY_EXIT is then set in the
+result and ENG_EARLY counts the job. This also holds when the sort is at the
+last information bit, where no bit is left to skip.
 
 After the last bit the unfailed path with the smallest metric is selected, the
-lowest slot on a tie. The job is a hit when such a path exists and, for a non-zero
-limit, its metric is at or below the limit. The hit reports the lowest RNTI index
-in the path's mask and the payload bits a_0 to a_(A-1).
+lowest slot on a tie. The job is a hit when it did not stop early, such a path
+exists and, for T other than 0, the path's metric is at or below T. The hit
+reports the lowest RNTI index in the path's mask and the payload bits a_0 to
+a_(A-1). A path's metric never falls and a failed path stays failed, so a job
+that stops early would not have been a hit with EE_DIS set either. EE_DIS
+therefore changes only the decode time, EARLY_EXIT and ENG_EARLY.
+
+An engine counts a job in ENG_JOBS, and also in ENG_EARLY when the decode
+stopped early, in the cycle in which the search unit takes the job's result.
+The search unit takes one result a cycle, from the engines in turn. A job whose
+LLR read failed is not decoded. The engine to which it was dispatched returns an
+LLR error for it and counts it in ENG_JOBS. A result that an engine still holds
+in the first cycle of an abort of its ring is dropped (section 5.7) and counted
+in neither counter, also when its decode had finished. For a decode that ends
+close to the ABORT write, whether the result is taken first depends on engine
+timing, so whether it is counted is free.
+
+After an LLR read error in a search set, the jobs of the set that were already
+dispatched to an engine when the error reached the search unit are decoded, with
+early exit as set, and counted, although their results are discarded (section
+5.5). Later jobs of the set are neither dispatched nor counted. How many jobs
+are dispatched ahead depends on engine and bus timing, so the sums of ENG_JOBS
+and ENG_EARLY over such a set are free.
+
+The metric limit is a driver setting for an operating point. The LLR scale is
+the factor from the channel LLR to the 6-bit input LLR before rounding. Three
+points are defined in the table below.
+
+===== ================================================== ========= ===============
+Point Es/N0                                              LLR scale E
+===== ================================================== ========= ===============
+P1    1% block error of the fixed-point list-8 decoder   8         864
+      without a limit, K 64 (A 40), E 864, N 512
+      (``make accuracy``)
+P2    P1 plus 3 dB                                       8         864
+P3    6 dB                                               2         108, 216, 432
+===== ================================================== ========= ===============
+
+The prescribed limit of a point is the lowest that keeps every DCI that the
+decoder finds there without a limit, with its payload and RNTI. It is searched
+over lists of 1, 2, 4 and 8, over DCI sizes A of 12, 20, 40, 64, 100 and 140
+wherever K is at most E, at every E of the point, with 3,000 frames for each
+size, E and list size (``make accuracy``). The settings are given in the table
+below, where Sizes counts the (A, E) pairs and DCIs found counts the decodes
+found without a limit over every list size.
+
+.. include:: early_exit_settings.rst
+
+A limit keeps detection only near the point it was set for. The table below
+gives the Es/N0 of 1% block error at N 512, E 864 and list 8, and the gap to the
+floating-point list-8 decoder, with 3,000 frames for each Es/N0 and curve
+(``make accuracy``). Each setting is run with early exit on and at its own LLR
+scale, and the target is a gap of at most 0.3 dB. With the P3 limit, set at
+6 dB, the block error stays at 100% over the swept range (-11.50 to -9.00 dB
+for K 64, -8.00 to -5.50 dB for K 164), which is a known issue.
+
+=============================== ================== ==================
+Decoder                         K 64 (A 40)        K 164 (A 140)
+=============================== ================== ==================
+Floating point                  -10.40 dB          -5.95 dB
+Fixed point, early exit off     -10.35 dB, +0.05   -5.75 dB, +0.20
+Fixed point, P1 limit 1,098     -10.35 dB, +0.05   -5.75 dB, +0.20
+Fixed point, P2 limit 1,162     -10.35 dB, +0.05   -5.75 dB, +0.20
+Fixed point, P3 limit 40        not reached        not reached
+=============================== ================== ==================
+
+The target for noise-only candidates, a mean decode time of at most 70% of
+the full decode, is judged at each point with its prescribed limit, at list 8
+and A 40, on the engine by the tests perf_noise_p1, perf_noise_p2 and
+perf_noise_p3 (``make perf``). The model's estimate from the stop bit and the
+engine schedule of the large build is given in the table below, over 750
+noise-only candidates for each E (``make accuracy``).
+
+===== ============ ==================== ===================
+Point Metric limit Decode time (cycles) Decoded bits
+===== ============ ==================== ===================
+P1    1,098        87.1%                94.9%
+P2    1,162        62.0%                76.9%
+P3    40           23.9%                32.8%
+===== ============ ==================== ===================
+
+The estimate misses the target at P1, which is a known issue.
+
+The single limit was compared with other rules by ``make ee-study``, with
+1,000 frames carrying a DCI and 250 noise-only frames for each point, size and
+list size. Each rule's parameters are the lowest that keep every correct decode
+of the same frames, so the figures are in-sample and favour the rules with more
+parameters. A shape fitted to a row (point, size and list size) limits the
+smallest metric in each of 16 segments of the bit index separately. The window
+rule limits the growth of the smallest metric over the last 4, 8 or 16 sorts,
+the best of the three, and the last rule limits, by segment, its growth since
+the first sort. The table below
+gives the mean decode time of the noise-only candidates at list 8 and A 40
+(E 864 at P1 and P2, E 108, 216 and 432 at P3), as a fraction of the full
+decode, estimated as above.
+
+=========================================== ======== ======== ========
+Early-exit rule                             P1       P2       P3
+=========================================== ======== ======== ========
+Every path failed (CRC exit) alone          86.8%    86.9%    77.9%
+Single limit and CRC exit                   85.2%    61.7%    23.9%
+Shape fitted to each row, CRC exit          80.0%    41.7%    23.9%
+Growth over the best window and CRC exit    83.6%    48.7%    23.9%
+Growth since the first sort and CRC exit    85.1%    54.2%    27.2%
+=========================================== ======== ======== ========
+
+No studied rule reaches 70% of the full decode at P1. The best figure there is
+80.0%, from a shape fitted to the frames it is measured on.
 
 6.7 PBCH
 --------

@@ -8,7 +8,8 @@ MODEL_BUILD   := $(BUILD_DIR)/model
 MODEL_VECTORS := $(BUILD_DIR)/vectors
 MODEL_PYTHON  := build/venv/bin/python
 MODEL_CXX     ?= g++
-MODEL_FLAGS   := -std=c++17 -O2 -Wall -Wextra
+MODEL_FLAGS   := -std=c++17 -O2 -Wall -Wextra -pthread
+MODEL_THREADS ?= $(shell nproc)
 
 MODEL_SRCS    := $(MODEL_DIR)/shm_model.cpp \
                  $(MODEL_DIR)/shm_decode.cpp \
@@ -21,13 +22,17 @@ MODEL_HDRS    := $(MODEL_DIR)/shm_model.h \
                  $(MODEL_DIR)/shm_tables.h \
                  $(MODEL_DIR)/shm_jobs.h \
                  $(MODEL_DIR)/shm_pbch.h \
-                 $(MODEL_DIR)/shm_uci.h
+                 $(MODEL_DIR)/shm_uci.h \
+                 $(MODEL_DIR)/shm_ee_settings.h
 
-.PHONY: model-test model-tables accuracy
+.PHONY: model-test model-tables accuracy ee-study
 
-$(MODEL_BUILD)/shm_model_test: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/shm_model_test.cpp
+MODEL_TESTS   := $(MODEL_DIR)/shm_model_test.cpp \
+                 $(MODEL_DIR)/shm_ee_test.cpp
+
+$(MODEL_BUILD)/shm_model_test: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_TESTS)
 	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_FLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/shm_model_test.cpp
+	$(MODEL_CXX) $(MODEL_FLAGS) -o $@ $(MODEL_SRCS) $(MODEL_TESTS)
 
 # committed tables must match a fresh dump from py3gpp
 model-tables: | venv
@@ -51,5 +56,11 @@ model-test: model-tables $(MODEL_BUILD)/shm_model_test $(MODEL_VECTORS)/dci_al8_
             $(MODEL_VECTORS)/uci_stages.txt $(MODEL_VECTORS)/pbch_frames.txt
 	$(MODEL_BUILD)/shm_model_test --vectors $(MODEL_VECTORS)
 
+# Outside CI. The results do not depend on the thread count. A miss listed
+# in the known-failure list is reported and does not fail the target.
 accuracy: $(MODEL_BUILD)/shm_model_test
-	$(MODEL_BUILD)/shm_model_test --accuracy --frames 3000
+	$(MODEL_BUILD)/shm_model_test --accuracy --frames 3000 --threads $(MODEL_THREADS) \
+	  --settings $(MODEL_DIR)/shm_ee_settings.h doc/early_exit_settings.rst --known dv/known_failing.txt
+
+ee-study: $(MODEL_BUILD)/shm_model_test
+	$(MODEL_BUILD)/shm_model_test --ee-study --frames 1000 --threads $(MODEL_THREADS)

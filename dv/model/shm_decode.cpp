@@ -222,16 +222,6 @@ DecodeResult decode_recovered(const std::vector<int8_t>& channel, const Construc
     });
     const size_t keep = std::min<size_t>(L, cand.size());
 
-    if (trace) {
-      SortRecord rec;
-      rec.bit = i;
-      for (size_t r = 0; r < keep; ++r) {
-        rec.parent.push_back(cand[r].parent);
-        rec.value.push_back(static_cast<uint8_t>(cand[r].bit));
-      }
-      trace->push_back(std::move(rec));
-    }
-
     std::vector<Path> next;
     next.reserve(keep);
     for (size_t r = 0; r < keep; ++r) {
@@ -245,19 +235,31 @@ DecodeResult decode_recovered(const std::vector<int8_t>& channel, const Construc
     }
     paths = std::move(next);
 
+    // survivor summary, traced with early exit disabled too
+    bool     all_failed = true;
+    uint32_t smallest   = UINT32_MAX;
+    for (const auto& p : paths) {
+      if (p.mask) all_failed = false;
+      smallest = std::min(smallest, p.metric);
+    }
+
+    if (trace) {
+      SortRecord rec;
+      rec.bit = i;
+      for (size_t r = 0; r < keep; ++r) {
+        rec.parent.push_back(cand[r].parent);
+        rec.value.push_back(static_cast<uint8_t>(cand[r].bit));
+      }
+      rec.smallest   = smallest;
+      rec.all_failed = all_failed;
+      trace->push_back(std::move(rec));
+    }
+
     // early exit
-    if (!job.ee_dis) {
-      bool     all_failed = true;
-      uint32_t smallest   = UINT32_MAX;
-      for (const auto& p : paths) {
-        if (p.mask) all_failed = false;
-        smallest = std::min(smallest, p.metric);
-      }
-      if (all_failed || (job.metric_limit != 0 && smallest > job.metric_limit)) {
-        res.early_exit = true;
-        res.stop_bit   = i;
-        break;
-      }
+    if (!job.ee_dis && (all_failed || (job.metric_limit != 0 && smallest > job.metric_limit))) {
+      res.early_exit = true;
+      res.stop_bit   = i;
+      break;
     }
   }
 

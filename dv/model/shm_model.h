@@ -90,9 +90,11 @@ DecodeResult decode(const DecodeJob& job);
 // One sort at an information bit: the survivors in rank order, which become
 // path slots 0, 1, ... of the next bit.
 struct SortRecord {
-  int                  bit;     // u index
-  std::vector<int>     parent;  // parent slot per rank
-  std::vector<uint8_t> value;   // bit value per rank
+  int                  bit;         // u index
+  std::vector<int>     parent;      // parent slot per rank
+  std::vector<uint8_t> value;       // bit value per rank
+  uint32_t             smallest;    // smallest survivor metric, failed paths included
+  bool                 all_failed;  // no survivor has an RNTI left
 };
 
 // Same decoder on rate-recovered channel LLRs, as an engine slot holds them.

@@ -610,100 +610,6 @@ void test_uci(const std::string& dir) {
 }
 
 // =============================================================================
-// Fixed point against float at list 8
-// =============================================================================
-
-std::vector<double> float_recover(const std::vector<double>& llr, const Geometry& g) {
-  std::vector<double> w(g.N, 0.0);
-  for (size_t e = 0; e < llr.size(); ++e) w[e % g.N] += llr[e];
-  const auto          J = subblock_pattern(g.N);
-  std::vector<double> ch(g.N);
-  for (int m = 0; m < g.N; ++m) ch[J[m]] = w[m];
-  return ch;
-}
-
-// log-linear interpolation of the first crossing of target, NaN when none
-double snr_at(const std::vector<double>& snr, const std::vector<double>& bler, double target) {
-  for (size_t i = 1; i < snr.size(); ++i) {
-    if (bler[i - 1] >= target && bler[i] < target) {
-      const double lo = std::log(std::max(bler[i - 1], 1e-9));
-      const double hi = std::log(std::max(bler[i], 1e-9));
-      return snr[i - 1] + (snr[i] - snr[i - 1]) * (lo - std::log(target)) / (lo - hi);
-    }
-  }
-  return NAN;
-}
-
-int run_accuracy(int frames) {
-  const int    A = 40, E = 864;
-  const double scale = 8.0;
-  const auto   c     = construct(A, E);
-  std::printf("accuracy: N=%d K=%d E=%d list 8, %d frames per point, 6-bit LLR scale %.2f\n", c.g.N, c.K, E, frames, scale);
-  // metric limits: the one of the noise-only decode-time figure, and two
-  // above the spread of the transmitted path's metric near 1% block error
-  constexpr int      kLimits                = 3;
-  constexpr uint16_t kLimit[kLimits]        = {160, 1024, 1280};
-  std::printf("%8s %12s %12s %12s %12s %12s\n", "Es/N0 dB", "fixed BLER", "limit 160", "limit 1024",
-              "limit 1280", "float BLER");
-
-  std::vector<double> snrs, bl_fixed, bl_limit[kLimits], bl_float;
-  for (double snr = -12.0; snr <= -8.99; snr += 0.25) {
-    Draw d(static_cast<uint64_t>(1000 + snr * 10));
-    int  err_fixed = 0, err_limit[kLimits] = {0, 0, 0}, err_float = 0;
-    for (int f = 0; f < frames; ++f) {
-      const auto   a      = random_bits(d, A);
-      const auto   rnti   = static_cast<uint16_t>(d.next());
-      const auto   code   = encode_dci(a, rnti, E);
-      const uint64_t seed = d.next();
-
-      // same noise for both decoders
-      const auto q = bpsk_awgn_llr(code, snr, seed, scale);
-      const auto r = decode(make_job(q, A, rnti, 8, false));
-      err_fixed += !(r.hit && r.payload == a);
-
-      for (int l = 0; l < kLimits; ++l) {
-        auto limited         = make_job(q, A, rnti, 8, false);
-        limited.metric_limit = kLimit[l];
-        const auto rl        = decode(limited);
-        err_limit[l] += !(rl.hit && rl.payload == a);
-      }
-
-      const uint16_t rn[kRntis] = {rnti, 0, 0, 0};
-      const auto     ch         = float_recover(bpsk_awgn(code, snr, seed), c.g);
-      const auto     fr         = decode_float(ch, c, rn, 1, 8, true);
-      err_float += !(fr.hit && fr.payload == a);
-    }
-    snrs.push_back(snr);
-    bl_fixed.push_back(static_cast<double>(err_fixed) / frames);
-    for (int l = 0; l < kLimits; ++l) bl_limit[l].push_back(static_cast<double>(err_limit[l]) / frames);
-    bl_float.push_back(static_cast<double>(err_float) / frames);
-    std::printf("%8.2f %12.4f %12.4f %12.4f %12.4f %12.4f\n", snr, bl_fixed.back(), bl_limit[0].back(),
-                bl_limit[1].back(), bl_limit[2].back(), bl_float.back());
-  }
-
-  const double fixed_db = snr_at(snrs, bl_fixed, 0.01);
-  const double float_db = snr_at(snrs, bl_float, 0.01);
-  char         buf[160];
-  std::snprintf(buf, sizeof buf, "1%% BLER at %.2f dB fixed, %.2f dB float, gap %.2f dB", fixed_db, float_db,
-                fixed_db - float_db);
-  check(std::isfinite(fixed_db) && std::isfinite(float_db) && fixed_db - float_db <= 0.3,
-        "fixed list 8 within 0.3 dB of float", buf);
-
-  // reported, not a pass criterion: the limit is a driver setting
-  for (int l = 0; l < kLimits; ++l) {
-    const double limit_db = snr_at(snrs, bl_limit[l], 0.01);
-    if (std::isfinite(limit_db)) {
-      std::printf("metric limit %u: 1%% BLER at %.2f dB, %.2f dB above no limit\n", kLimit[l], limit_db,
-                  limit_db - fixed_db);
-    } else {
-      std::printf("metric limit %u: 1%% BLER not reached from %.2f to %.2f dB\n", kLimit[l], snrs.front(),
-                  snrs.back());
-    }
-  }
-  return 0;
-}
-
-// =============================================================================
 // Frames that the two ranking rules decode differently
 // =============================================================================
 
@@ -983,16 +889,39 @@ void test_abort_rules() {
 
 }  // namespace
 
+// early-exit study, accuracy sweep and early-exit checks
+namespace shm {
+int run_ee_study(int frames, int threads);
+int run_accuracy(int frames, int threads, const std::string& settings_h, const std::string& settings_rst,
+                 const std::string& known_path);
+int test_early_exit();
+}  // namespace shm
+
 int main(int argc, char** argv) {
+  // long runs report each line as it is printed
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+
   std::string dir;
   std::string rank_path;
+  std::string settings_h;
+  std::string settings_rst;
+  std::string known_path;
   bool        accuracy = false;
+  bool        study    = false;
   int         frames   = 3000;
+  int         threads  = 2;
   int         cases    = 3;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--vectors") && i + 1 < argc) dir = argv[++i];
     else if (!std::strcmp(argv[i], "--accuracy")) accuracy = true;
+    else if (!std::strcmp(argv[i], "--ee-study")) study = true;
     else if (!std::strcmp(argv[i], "--frames") && i + 1 < argc) frames = std::atoi(argv[++i]);
+    else if (!std::strcmp(argv[i], "--threads") && i + 1 < argc) threads = std::atoi(argv[++i]);
+    else if (!std::strcmp(argv[i], "--settings") && i + 2 < argc) {
+      settings_h   = argv[++i];
+      settings_rst = argv[++i];
+    }
+    else if (!std::strcmp(argv[i], "--known") && i + 1 < argc) known_path = argv[++i];
     else if (!std::strcmp(argv[i], "--rank-cases") && i + 2 < argc) {
       rank_path = argv[++i];
       cases     = std::atoi(argv[++i]);
@@ -1001,8 +930,10 @@ int main(int argc, char** argv) {
 
   if (!rank_path.empty()) {
     write_rank_cases(rank_path, cases);
+  } else if (study) {
+    return shm::run_ee_study(frames, threads);
   } else if (accuracy) {
-    run_accuracy(frames);
+    g_failures += shm::run_accuracy(frames, threads, settings_h, settings_rst, known_path);
   } else {
     if (dir.empty()) {
       check(false, "vector folder", "no --vectors given");
@@ -1016,6 +947,7 @@ int main(int argc, char** argv) {
     test_sc_decisions();
     test_round_trips();
     test_early_exit_neutral();
+    g_failures += shm::test_early_exit();
     test_bec_bound();
   }
 

@@ -566,6 +566,10 @@ module shm_scl
 
   stopped_decode_idle :
   assert property (@(posedge clk) disable iff (!rst_ni) stop && busy |=> !busy);
+
+  no_hit_after_early_exit :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      push && !llr_fail && early |-> result.status != SHM_DEC_HIT);
 `endif
 
 endmodule

@@ -304,6 +304,12 @@ module shm_scl_ctrl
   op_stage_range :
   assert property (@(posedge clk) disable iff (!rst_ni)
       state_q == StOp |-> op_stage_q >= 4'd2 && op_stage_q <= n_log_q);
+
+  early_when_enabled :
+  assert property (@(posedge clk) disable iff (!rst_ni) early_q |-> !ee_dis_q);
+
+  early_ends_decode :
+  assert property (@(posedge clk) disable iff (!rst_ni) early_q |-> !apply_o);
 `endif
 
 endmodule

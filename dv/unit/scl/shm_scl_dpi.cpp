@@ -39,6 +39,7 @@ struct JobState {
   std::vector<uint8_t>          sc;       // SC decisions, list 1 only
   int                           cell_id = 0;
   bool                          lmax64  = false;
+  bool                          pbch    = false;
 };
 
 std::map<int, JobState> g_jobs;
@@ -211,6 +212,7 @@ void pbch_job(JobState& s, int cell_id, bool lmax64, int list_log, int ee_dis, i
   s.cons    = pbch_construction();
   s.cell_id = cell_id;
   s.lmax64  = lmax64;
+  s.pbch    = true;
   s.job.A   = kPbchA;
   for (auto& r : s.job.rnti) r = 0;
   s.job.rnti_en      = 1;
@@ -357,6 +359,24 @@ int scl_pbch_from_case(const char* path, int index, int list_log) {
   return 0;
 }
 
+// the same frame with other early-exit settings, 0 when the job is unknown
+int scl_job_clone(int id, int ee_dis, int metric_limit) {
+  auto* s = find(id);
+  if (!s) return 0;
+  JobState c;
+  c.cons             = s->cons;
+  c.job              = s->job;
+  c.payload          = s->payload;
+  c.cell_id          = s->cell_id;
+  c.lmax64           = s->lmax64;
+  c.pbch             = s->pbch;
+  c.job.ee_dis       = ee_dis != 0;
+  c.job.metric_limit = static_cast<uint16_t>(metric_limit);
+  finish_job(c);
+  if (c.pbch && c.expected.hit) c.expected.payload = pbch_unscramble(c.expected.payload, c.cell_id, c.lmax64);
+  return store(std::move(c));
+}
+
 int scl_cell_id(int id) { auto* s = find(id); return s ? s->cell_id : -1; }
 int scl_lmax64(int id) { auto* s = find(id); return s ? s->lmax64 : -1; }
 
@@ -375,6 +395,17 @@ int scl_trace_width(int id, int k) {
 }
 int scl_trace_parent(int id, int k, int r) { auto* s = find(id); return s ? s->trace.at(k).parent.at(r) : -1; }
 int scl_trace_value(int id, int k, int r) { auto* s = find(id); return s ? s->trace.at(k).value.at(r) : -1; }
+int scl_trace_smallest(int id, int k) {
+  auto* s = find(id);
+  return s ? static_cast<int>(s->trace.at(k).smallest) : -1;
+}
+int scl_trace_all_failed(int id, int k) { auto* s = find(id); return s ? s->trace.at(k).all_failed : -1; }
+
+// limit at bit index i of the job, the single metric limit at every bit
+int scl_limit_at(int id, int) {
+  auto* s = find(id);
+  return s ? static_cast<int>(s->job.metric_limit) : -1;
+}
 int scl_sc_decision(int id, int i) {
   auto* s = find(id);
   return (s && i < static_cast<int>(s->sc.size())) ? s->sc[i] : -1;
@@ -403,6 +434,7 @@ int scl_exp_hit(int id) { auto* s = find(id); return s ? s->expected.hit : -1; }
 int scl_exp_early(int id) { auto* s = find(id); return s ? s->expected.early_exit : -1; }
 int scl_exp_rnti_idx(int id) { auto* s = find(id); return s ? s->expected.rnti_idx : -1; }
 int scl_exp_metric(int id) { auto* s = find(id); return s ? s->expected.metric : -1; }
+int scl_exp_stop_bit(int id) { auto* s = find(id); return s ? s->expected.stop_bit : -1; }
 int scl_exp_payload(int id, int i) { auto* s = find(id); return s ? s->expected.payload.at(i) : -1; }
 
 // result under validity-first ranking, for classifying mismatches

@@ -6,6 +6,10 @@
 module tb_scl;
   import shm_pkg::*;
 
+  // The checkers are testbench processes that update their bookkeeping at
+  // once, so they use blocking assignments on the clock.
+  /* verilator lint_off BLKSEQ */
+
   parameter int BUILD = 0;
 
   localparam shm_cfg_t CFG         = (BUILD == 0) ? SHM_CFG_LARGE : SHM_CFG_SMALL;
@@ -28,6 +32,9 @@ module tb_scl;
   localparam string PBCH_CASES = "dv/tests/cases/scl_pbch_cases.txt";
   localparam int    PBCH_COUNT = 6;
   localparam int    KILL_CYCLES = 8;  // abort to slot free while decoding
+
+  // metric limits of the early-exit sweep: none, small, large and the largest
+  localparam int EE_LIMITS[4] = '{0, 40, 600, 65535};
 
   // ===========================================================================
   // Model
@@ -74,6 +81,11 @@ module tb_scl;
   import "DPI-C" function int scl_trace_parent(input int id, input int k, input int r);
   import "DPI-C" function int scl_trace_value(input int id, input int k, input int r);
   import "DPI-C" function int scl_sc_decision(input int id, input int i);
+  import "DPI-C" function int scl_job_clone(input int id, input int ee_dis, input int metric_limit);
+  import "DPI-C" function int scl_trace_smallest(input int id, input int k);
+  import "DPI-C" function int scl_trace_all_failed(input int id, input int k);
+  import "DPI-C" function int scl_limit_at(input int id, input int i);
+  import "DPI-C" function int scl_exp_stop_bit(input int id);
 
   // ===========================================================================
   // DUT
@@ -91,7 +103,10 @@ module tb_scl;
   logic            res_valid;
   logic            res_ready;
   shm_dec_result_t res;
+  // only the slot flags of the status are checked here
+  /* verilator lint_off UNUSEDSIGNAL */
   shm_eng_status_t status;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SHM_RINGS-1:0] abort;
   logic [SHM_RINGS-1:0] busy;
 
@@ -134,6 +149,7 @@ module tb_scl;
     int     ring;
     bit     pbch;
     bit     py3gpp;
+    int     pair;
     longint start;
     string  name;
   } flight_t;
@@ -143,7 +159,10 @@ module tb_scl;
   int      last_slot;
   int      forced_ring = -1;
   bit      next_py3gpp;
+  // the cycle counter starts from zero before the first edge
+  /* verilator lint_off PROCASSINIT */
   longint  cycle = 0;
+  /* verilator lint_on PROCASSINIT */
   longint  last_progress;
   int      errors;
   int      spec_only;
@@ -170,6 +189,17 @@ module tb_scl;
   int      held_done;
   bit      hold_ready_low;
   bit      killed_tags[int];
+  int      next_pair = -1;
+  int      last_bit[int];  // by tag, bit index of the last sort
+  bit      over_seen[int];  // by tag, a sort above the limit
+  shm_dec_result_t pair_first[int];
+  int      ee_pairs;
+  int      ee_pair_errors;
+  int      ee_early;
+  int      ee_early_over;
+  int      ee_over_dis;
+  int      ee_over_sorts;
+  int      ee_stop_checked;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
@@ -189,10 +219,11 @@ module tb_scl;
     return (scl_exp_hit(f.id) != 0) ? SHM_DEC_HIT : SHM_DEC_MISS;
   endfunction
 
-  function automatic bit payload_equal(input int id, input int a, input shm_dec_result_t r, input bit alt);
+  function automatic bit payload_equal(input int id, input int a, input logic [SHM_A_MAX-1:0] payload,
+                                       input bit alt);
     for (int i = 0; i < a; i++) begin
       int bit_expected = alt ? scl_alt_payload(id, i) : scl_exp_payload(id, i);
-      if (int'(r.payload[i]) != bit_expected) return 1'b0;
+      if (int'(payload[i]) != bit_expected) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -203,6 +234,7 @@ module tb_scl;
     bit              ok;
     bit              alt_ok;
     string           line;
+    logic [3:0]      n_log;
 
     if (!in_flight.exists(int'(r.tag))) begin
       errors++;
@@ -219,7 +251,7 @@ module tb_scl;
       if (st == SHM_DEC_HIT) begin
         ok &= (int'(r.rnti_idx) == scl_exp_rnti_idx(f.id));
         ok &= (int'(r.metric) == scl_exp_metric(f.id));
-        ok &= payload_equal(f.id, f.a, r, 1'b0);
+        ok &= payload_equal(f.id, f.a, r.payload, 1'b0);
       end
       for (int i = f.a; i < SHM_A_MAX; i++) ok &= (r.payload[i] == 1'b0);
     end
@@ -244,6 +276,48 @@ module tb_scl;
       $display("  %s: no sort seen, the model made %0d", f.name, scl_trace_count(f.id));
     end
     trace_pos.delete(int'(r.tag));
+
+    // an early exit ends at the model's stop point
+    if (!f.llr_err && r.early_exit) begin
+      ee_stop_checked++;
+      if (!last_bit.exists(int'(r.tag)) || last_bit[int'(r.tag)] != scl_exp_stop_bit(f.id)) begin
+        errors++;
+        $display("  %s: early exit after u_%0d, the model stops after u_%0d", f.name,
+                 last_bit.exists(int'(r.tag)) ? last_bit[int'(r.tag)] : -1, scl_exp_stop_bit(f.id));
+      end
+    end
+    if (!f.llr_err) begin
+      bit over;
+      over = over_seen.exists(int'(r.tag)) && over_seen[int'(r.tag)];
+      if (r.early_exit) ee_early++;
+      if (r.early_exit && over) ee_early_over++;
+      if (f.ee_dis && over) ee_over_dis++;
+    end
+    last_bit.delete(int'(r.tag));
+    over_seen.delete(int'(r.tag));
+
+    // the same frame with early exit on and off gives the same hit
+    if (f.pair >= 0) begin
+      if (!pair_first.exists(f.pair)) begin
+        pair_first[f.pair] = r;
+      end else begin
+        // tag, cycle count and early-exit flag differ between the two decodes
+        /* verilator lint_off UNUSEDSIGNAL */
+        shm_dec_result_t p;
+        /* verilator lint_on UNUSEDSIGNAL */
+        p = pair_first[f.pair];
+        pair_first.delete(f.pair);
+        ee_pairs++;
+        if (p.status != r.status || p.rnti_idx != r.rnti_idx || p.payload != r.payload
+            || (r.status == SHM_DEC_HIT && p.metric != r.metric)) begin
+          ee_pair_errors++;
+          errors++;
+          $display("  %s: EE_DIS changes the result, status %0d and %0d, metric %0d and %0d", f.name,
+                   p.status, r.status, p.metric, r.metric);
+        end
+      end
+    end
+
     if (f.pbch && !f.llr_err) begin
       pbch_jobs++;
       pbch_hits += (r.status == SHM_DEC_HIT);
@@ -253,7 +327,7 @@ module tb_scl;
       // same outcome under validity-first ranking
       alt_ok = !f.llr_err && ((r.status == SHM_DEC_HIT) == (scl_alt_hit(f.id) != 0)) &&
                (r.status != SHM_DEC_HIT || (int'(r.metric) == scl_alt_metric(f.id) &&
-                                            payload_equal(f.id, f.a, r, 1'b1)));
+                                            payload_equal(f.id, f.a, r.payload, 1'b1)));
       if (alt_ok) spec_only++;
       errors++;
       line = $sformatf(
@@ -285,7 +359,8 @@ module tb_scl;
       target_tb_cycles = int'(cycle - f.start);
     end
 
-    mix_count[scl_n_log(f.id)][f.list_log]++;
+    n_log = 4'(scl_n_log(f.id));
+    mix_count[n_log][f.list_log]++;
     scl_job_release(f.id);
     jobs_done++;
     if (jobs_done % 25 == 0) begin
@@ -334,6 +409,7 @@ module tb_scl;
       int      k;
       int      width;
       bit      ok;
+      bit      over;
       tag       = int'(u_dut.job.tag);
       bit_index = 2 * int'(u_dut.pair) + int'(u_dut.right_bit);
       if (in_flight.exists(tag) && !killed_tags.exists(tag)) begin
@@ -357,7 +433,18 @@ module tb_scl;
             ok &= (int'(u_dut.bit_value[0]) == scl_sc_decision(f.id, bit_index));
             sc_bits++;
           end
+
+          // early-exit check: smallest survivor metric, all-failed and the
+          // decision to stop
+          over = u_dut.job.metric_limit != '0
+              && scl_trace_smallest(f.id, k) > scl_limit_at(f.id, bit_index);
+          ok &= (int'(u_dut.next_offset) == scl_trace_smallest(f.id, k));
+          ok &= (int'(u_dut.all_failed) == scl_trace_all_failed(f.id, k));
+          ok &= (u_dut.u_ctrl.exit_now == (!f.ee_dis && (over || scl_trace_all_failed(f.id, k) != 0)));
+          ee_over_sorts += int'(over);
+          if (over) over_seen[tag] = 1'b1;
         end
+        last_bit[tag] = bit_index;
         if (!ok) begin
           trace_errors++;
           if (trace_errors <= 10)
@@ -384,8 +471,11 @@ module tb_scl;
   // Drivers
   // ===========================================================================
 
+  // a row index always fits the row field
+  /* verilator lint_off UNUSEDSIGNAL */
   task automatic send_cons_row(input shm_cons_kind_e kind, input int row, input logic [127:0] data,
                                input bit last, input bit slot);
+  /* verilator lint_on UNUSEDSIGNAL */
     @(negedge clk);
     cons        = '0;
     cons.engine = '0;
@@ -467,9 +557,9 @@ module tb_scl;
     int id;
     int rnti [4];
 
-    for (int t = 0; t < 4; t++) rnti[t] = (rnti_base ^ (t * 16'h0101)) & 16'hFFFF;
+    for (int t = 0; t < 4; t++) rnti[t] = (rnti_base ^ (t * 'h0101)) & 'hFFFF;
     id = scl_job_create(a, e, list_log, rnti_en, rnti[0] | (rnti[1] << 16), rnti[2] | (rnti[3] << 16),
-                        ee_dis, metric_limit, kind, snr_centi_db, $urandom(), tx_idx);
+                        int'(ee_dis), metric_limit, kind, snr_centi_db, $urandom(), tx_idx);
     if (id == 0) begin
       errors++;
       $display("  %s: A=%0d E=%0d is not a job", name, a, e);
@@ -479,9 +569,34 @@ module tb_scl;
              (forced_ring >= 0) ? forced_ring : $urandom_range(0, SHM_RINGS - 1), 1'b0);
   endtask
 
+  // one frame decoded with early exit on and then off, same limit
+  task automatic run_ee_pair(input string name, input int a, input int e, input int list_log, input int kind,
+                             input int snr_centi_db, input int metric_limit, input int key, input bit pbch);
+    int id_on;
+    int id_off;
+    if (pbch)
+      id_on = scl_pbch_create($urandom_range(0, SHM_CELL_MAX), $urandom_range(0, 1), list_log, 0, metric_limit,
+                              snr_centi_db, $urandom());
+    else
+      id_on = scl_job_create(a, e, list_log, 'b0101, 32'h0F0F_3C3C, 0, 0, metric_limit, kind,
+                             snr_centi_db, $urandom(), 0);
+    if (id_on == 0) begin
+      errors++;
+      $display("  %s: A=%0d E=%0d is not a job", name, a, e);
+      return;
+    end
+    id_off = scl_job_clone(id_on, 1, metric_limit);
+    next_pair = key;
+    dispatch(name, id_on, kind, 1'b0, metric_limit, pbch ? 1 : 'b0101, 1'b0,
+             pbch ? SHM_RING_PBCH : $urandom_range(0, SHM_RINGS - 1), pbch);
+    next_pair = key;
+    dispatch(name, id_off, kind, 1'b1, metric_limit, pbch ? 1 : 'b0101, 1'b0,
+             pbch ? SHM_RING_PBCH : $urandom_range(0, SHM_RINGS - 1), pbch);
+  endtask
+
   task automatic run_pbch(input string name, input int cell_id, input bit lmax64, input int list_log,
                           input int snr_centi_db, input bit ee_dis, input int metric_limit);
-    int id = scl_pbch_create(cell_id, lmax64, list_log, ee_dis, metric_limit, snr_centi_db, $urandom());
+    int id = scl_pbch_create(cell_id, int'(lmax64), list_log, int'(ee_dis), metric_limit, snr_centi_db, $urandom());
     dispatch(name, id, KIND_DCI, ee_dis, metric_limit, 1, 1'b0, SHM_RING_PBCH, 1'b1);
   endtask
 
@@ -506,9 +621,12 @@ module tb_scl;
     dispatch("rank_case", id, KIND_CASE, 1'b0, 0, 1, 1'b0, SHM_RING_SEARCH, 1'b0);
   endtask
 
+  // the limit and the RNTI enables arrive as ints and fit their fields
+  /* verilator lint_off UNUSEDSIGNAL */
   task automatic dispatch(input string name, input int id, input int kind, input bit ee_dis,
                           input int metric_limit, input int rnti_en, input bit llr_err, input int ring,
                           input bit pbch, input bit fill = 1'b1);
+  /* verilator lint_on UNUSEDSIGNAL */
     int            a        = scl_a(id);
     int            e        = scl_e(id);
     int            list_log = $clog2(scl_list(id));
@@ -566,6 +684,8 @@ module tb_scl;
     f.pbch     = pbch;
     f.py3gpp   = next_py3gpp;
     next_py3gpp = 1'b0;
+    f.pair     = next_pair;
+    next_pair  = -1;
     f.start    = cycle;
     f.name     = name;
     if (in_flight.exists(next_tag)) begin
@@ -575,6 +695,8 @@ module tb_scl;
     in_flight[next_tag] = f;
     killed_tags.delete(next_tag);
     trace_pos.delete(next_tag);
+    last_bit.delete(next_tag);
+    over_seen.delete(next_tag);
     last_tag            = next_tag;
     last_slot           = slot;
     next_tag            = (next_tag + 1) % (1 << SHM_WIN_W);
@@ -651,7 +773,7 @@ module tb_scl;
   endtask
 
   task automatic make_job(input int a, input int e, input int list_log, input int kind, output int id);
-    id = scl_job_create(a, e, list_log, 1, 16'h4321, 0, 1, 0, kind, 300, $urandom(), 0);
+    id = scl_job_create(a, e, list_log, 1, 'h4321, 0, 1, 0, kind, 300, $urandom(), 0);
   endtask
 
   task automatic abort_tests();
@@ -659,14 +781,13 @@ module tb_scl;
     int slot;
     int quiet;
     int guard;
-    bit fills_done;
 
     // kill while decoding, once late in the decode and then at random points
     // of the first node operations, each followed by a checked job
     for (int kill = 0; kill < 9; kill++) begin
       int delay = (kill == 0) ? 300 : $urandom_range(1, 150);
       forced_ring = SHM_RING_PBCH;
-      run_job("kill_decode", 140, 864, 3, KIND_DCI, 300, 1'b1, 0, 1, 0, 1'b0, 16'h0BAD);
+      run_job("kill_decode", 140, 864, 3, KIND_DCI, 300, 1'b1, 0, 1, 0, 1'b0, 'h0BAD);
       slot  = last_slot;
       guard = 0;
       while (!(u_dut.busy && int'(u_dut.job.tag) == last_tag) && guard < JOB_TIMEOUT) begin
@@ -686,7 +807,7 @@ module tb_scl;
       if (kill == 0) $display("Abort while decoding: slot free %0d cycles after the abort", quiet + 1);
       forced_ring = -1;
       run_job("after_kill_decode", 60 + 10 * kill, 432 + 48 * kill, 2, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0,
-              16'h0BAE);
+              'h0BAE);
       wait_idle();
     end
 
@@ -694,15 +815,11 @@ module tb_scl;
     make_job(48, 600, 3, KIND_DCI, id);
     dispatch("kill_fill", id, KIND_DCI, 1'b0, 0, 1, 1'b0, SHM_RING_UCI, 1'b0, 1'b0);
     slot       = last_slot;
-    fills_done = 1'b0;
     fork
-      begin
-        fork
-          send_construction(id, 1'(slot), 1'b0);
-          send_llrs(id, 1'(slot), 1'b0);
-        join
-        fills_done = 1'b1;
-      end
+      fork
+        send_construction(id, 1'(slot), 1'b0);
+        send_llrs(id, 1'(slot), 1'b0);
+      join
       begin
         repeat (12) @(negedge clk);
         fork
@@ -731,8 +848,8 @@ module tb_scl;
       errors++;
       $display("  kill_fill: slot %0d not freed", slot);
     end
-    run_job("after_kill_fill", 100, 700, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 16'h0BAF);
-    run_job("after_kill_fill", 20, 200, 1, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 16'h0BB0);
+    run_job("after_kill_fill", 100, 700, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0BAF);
+    run_job("after_kill_fill", 20, 200, 1, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0BB0);
     wait_idle();
 
     // results held while the next job starts and finishes, the held result
@@ -740,9 +857,9 @@ module tb_scl;
     hold_ready_low = 1'b1;
     held_done      = 0;
     forced_ring    = SHM_RING_MAINT;
-    run_job("held_aborted", 30, 300, 1, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 16'h0CA0);
+    run_job("held_aborted", 30, 300, 1, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0CA0);
     forced_ring    = SHM_RING_SEARCH;
-    run_job("held_kept", 44, 400, 2, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 16'h0CA1);
+    run_job("held_kept", 44, 400, 2, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0CA1);
     forced_ring = -1;
     guard       = 0;
     while (held_done < 2 && guard < JOB_TIMEOUT) begin
@@ -756,7 +873,7 @@ module tb_scl;
     end
 
     // a third job waits for room in the result buffer
-    run_job("held_third", 36, 300, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 16'h0CA2);
+    run_job("held_third", 36, 300, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0CA2);
     repeat (400) @(negedge clk);
     if (u_dut.busy || held_done != 2) begin
       errors++;
@@ -794,6 +911,13 @@ module tb_scl;
     held_done        = 0;
     hold_ready_low   = 1'b0;
     next_py3gpp      = 1'b0;
+    ee_pairs         = 0;
+    ee_pair_errors   = 0;
+    ee_early         = 0;
+    ee_early_over    = 0;
+    ee_over_dis      = 0;
+    ee_over_sorts    = 0;
+    ee_stop_checked  = 0;
     abort            = '0;
     target_tb_cycles = -1;
     foreach (mix_count[n, l]) mix_count[n][l] = 0;
@@ -813,23 +937,23 @@ module tb_scl;
     $display("tb_scl: BUILD=%0d", BUILD);
 
     // noiseless sanity and the cycle target
-    run_job("clean", 40, 864, 3, KIND_CLEAN, 0, 1'b1, 0, 1, 0, 1'b0, 16'h1234);
+    run_job("clean", 40, 864, 3, KIND_CLEAN, 0, 1'b1, 0, 1, 0, 1'b0, 'h1234);
     wait_idle();
-    run_job("target", 140, 864, 3, KIND_DCI, 300, 1'b1, 0, 1, 0, 1'b0, 16'hBEEF);
+    run_job("target", 140, 864, 3, KIND_DCI, 300, 1'b1, 0, 1, 0, 1'b0, 'hBEEF);
     wait_idle();
 
     // all-maximum LLRs, repetition to saturation
-    run_job("all_plus", 12, 2560, 3, KIND_ALL_PLUS, 0, 1'b1, 0, 1, 0, 1'b0, 16'h0001);
-    run_job("all_minus", 12, 2560, 3, KIND_ALL_MINUS, 0, 1'b1, 0, 1, 0, 1'b0, 16'h0001);
-    run_job("all_minus_l1", 140, 8192, 0, KIND_ALL_MINUS, 0, 1'b1, 0, 1, 0, 1'b0, 16'h0001);
-    run_job("all_plus_l2", 64, 8192, 1, KIND_ALL_PLUS, 0, 1'b0, 0, 1, 0, 1'b0, 16'h0001);
+    run_job("all_plus", 12, 2560, 3, KIND_ALL_PLUS, 0, 1'b1, 0, 1, 0, 1'b0, 'h0001);
+    run_job("all_minus", 12, 2560, 3, KIND_ALL_MINUS, 0, 1'b1, 0, 1, 0, 1'b0, 'h0001);
+    run_job("all_minus_l1", 140, 8192, 0, KIND_ALL_MINUS, 0, 1'b1, 0, 1, 0, 1'b0, 'h0001);
+    run_job("all_plus_l2", 64, 8192, 1, KIND_ALL_PLUS, 0, 1'b0, 0, 1, 0, 1'b0, 'h0001);
 
     // RNTIs that disagree on distributed CRC bits
     for (int i = 0; i < 8; i++)
-      run_job("two_rnti", 20 + 13 * i, 864, 1 + i % 3, KIND_DCI, 100 + 50 * i, 1'b0, 0, 4'b0011, i % 2, 1'b0,
-              16'h5A5A + i);
+      run_job("two_rnti", 20 + 13 * i, 864, 1 + i % 3, KIND_DCI, 100 + 50 * i, 1'b0, 0, 'b0011, i % 2, 1'b0,
+              'h5A5A + i);
     for (int i = 0; i < 4; i++)
-      run_job("four_rnti", 33 + 9 * i, 432, 3, KIND_DCI, 200, 1'b0, 0, 4'b1111, 3 - i, 1'b0, 16'hC0DE + i);
+      run_job("four_rnti", 33 + 9 * i, 432, 3, KIND_DCI, 200, 1'b0, 0, 'b1111, 3 - i, 1'b0, 'hC0DE + i);
 
     // all paths failed
     for (int i = 0; i < 4; i++) begin
@@ -841,7 +965,7 @@ module tb_scl;
     // list 2 with a wrong-signed CRC-bit LLR on the transmitted path
     for (int i = 0; i < 6; i++)
       run_job("crc_wrong_sign", 24 + 16 * i, 864, 1, KIND_CRC_WRONG, -100 + 40 * i, 1'b0, 0, 1, 0, 1'b0,
-              16'h7000 + i);
+              'h7000 + i);
 
     // frames that the ranking rules decode differently
     for (int i = 0; i < RANK_COUNT; i++) run_case(i);
@@ -851,19 +975,44 @@ module tb_scl;
     for (int i = 0; i < 8; i++)
       run_pbch("pbch", $urandom_range(0, SHM_CELL_MAX), 1'(i % 2), i % 4, 100 + 30 * i, i % 3 == 0, 0);
     for (int i = 0; i < 4; i++)
-      run_pbch("pbch_noise", $urandom_range(0, SHM_CELL_MAX), 1'(i / 2), 3, -3000, 1'b0, (i % 2) ? 400 : 0);
+      run_pbch("pbch_noise", $urandom_range(0, SHM_CELL_MAX), 1'(i / 2), 3, -3000, 1'b0, (i % 2 != 0) ? 400 : 0);
     wait_idle();
 
     abort_tests();
 
     // LLR fetch error
-    run_job("llr_err", 40, 864, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b1, 16'h1111);
-    run_job("after_err", 40, 864, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 16'h1111);
+    run_job("llr_err", 40, 864, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b1, 'h1111);
+    run_job("after_err", 40, 864, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h1111);
 
     // N and list size changing on the two slots
     for (int i = 0; i < 8; i++) begin
-      run_job("switch", 12 + 16 * i, (i % 2) ? 864 : 100 + 20 * i, i % 4, KIND_DCI, 200, i % 3 == 0, 0, 1, 0,
-              1'b0, 16'h2000 + i);
+      run_job("switch", 12 + 16 * i, (i % 2 != 0) ? 864 : 100 + 20 * i, i % 4, KIND_DCI, 200, i % 3 == 0, 0, 1, 0,
+              1'b0, 'h2000 + i);
+    end
+    wait_idle();
+
+    // early exit over N, list size and metric limit, each frame with early
+    // exit on and off, half of them noise-only
+    begin
+      int key;
+      key = 0;
+      for (int n_log = 6; n_log <= 9; n_log++) begin
+        for (int list_log = 0; list_log < 4; list_log++) begin
+          for (int li = 0; li < 4; li++) begin
+            int a, e, kind;
+            a    = (n_log == 6) ? $urandom_range(1, 16) : $urandom_range(1, (n_log == 7) ? 60 : 140);
+            e    = pick_e(a, n_log);
+            kind = (key % 2 == 0) ? KIND_DCI : KIND_NOISE;
+            run_ee_pair("ee_sweep", a, e, list_log, kind, $urandom_range(0, 400) - 100, EE_LIMITS[li], key, 1'b0);
+            key++;
+          end
+        end
+      end
+      for (int i = 0; i < 8; i++) begin
+        run_ee_pair("ee_sweep_pbch", 32, 864, i % 4, KIND_DCI, (i < 4) ? 100 : -3000, EE_LIMITS[i % 4], key,
+                    1'b1);
+        key++;
+      end
     end
     wait_idle();
 
@@ -922,6 +1071,13 @@ module tb_scl;
     $display("Sorts compared with the model: %0d, list-1 decisions against SC: %0d, differing: %0d", trace_sorts,
              sc_bits, trace_errors);
     $display("PBCH: %0d hits in %0d jobs", pbch_hits, pbch_jobs);
+    $display("Early exit: %0d pairs with EE_DIS on and off, %0d differing, %0d early exits (%0d over the limit), %0d stop points checked",
+             ee_pairs, ee_pair_errors, ee_early, ee_early_over, ee_stop_checked);
+    $display("Above the metric limit: %0d sorts, %0d jobs with EE_DIS set", ee_over_sorts, ee_over_dis);
+    if (ee_pairs < 64 || ee_early_over == 0 || ee_over_dis == 0 || ee_stop_checked == 0) begin
+      errors++;
+      $display("  the early-exit sweep did not reach every case");
+    end
     if (trace_errors != 0) begin
       errors += trace_errors;
       $display("  %0d sorts differ from the model", trace_errors);

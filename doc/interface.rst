@@ -566,7 +566,9 @@ whose result reached the job tracker before the ABORT write completes with its
 own status, and one whose result arrives in the cycle of the write may complete
 with its own status or with ABORTED. A job whose descriptor read completed
 without error before the ABORT write completes with COOKIE_VALID 1 and its
-cookie. An aborted record has result count 0, skipped count 0 and failing index
+cookie. When the last R beat of the descriptor is taken in the cycle in which
+the ABORT write completes on the register port, the outcome is free: the job
+completes with COOKIE_VALID 1 and its cookie, or with COOKIE_VALID 0. An aborted record has result count 0, skipped count 0 and failing index
 0xFF. Hit records, PBCH results and coded bits of the ring whose writes were
 issued before the abort may be in memory, and one whose write had started may
 hold any value. None is written after the ABORTED record of its job.

@@ -18,9 +18,11 @@ HARNESS_TESTS    := e2e_single search_blind list1_sc bec_bound round_trip rm_mod
                     reset_midtraffic irq_coalesce search_random search_max axi_extremes
 HARNESS_TESTS_UCI  := uci_pc_sizes uci_boundaries uci_rm_switch uci_triangle uci_max uci_random uci_unaligned uci_errors uci_queue
 HARNESS_TESTS_JOBS := pbch_vectors pbch_low_snr pbch_noise pbch_errors pbch_mixed pbch_kill_beside_hit \
-                      abort_search abort_random abort_corners abort_llr_error
-HARNESS_TESTS    += $(HARNESS_TESTS_UCI) $(HARNESS_TESTS_JOBS)
-HARNESS_PERF     := perf_cycles perf_busy perf_busy_lat150 perf_noise perf_uci
+                      abort_search abort_random abort_corners abort_llr_error abort_hold_other_ring
+HARNESS_TESTS_EE    := ee_search_p2 ee_search_p3 ee_pbch ee_counters ee_dis_invariance ee_limit_edge
+HARNESS_TESTS_COVER := cover_abort_stages cover_abort_maint cover_desc_errors
+HARNESS_TESTS    += $(HARNESS_TESTS_UCI) $(HARNESS_TESTS_JOBS) $(HARNESS_TESTS_EE) $(HARNESS_TESTS_COVER)
+HARNESS_PERF     := perf_cycles perf_busy perf_busy_lat150 perf_noise_p1 perf_noise_p2 perf_noise_p3 perf_uci
 
 HARNESS_MODEL    := $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))
 HARNESS_SRCS     := $(wildcard $(HARNESS_DIR)/*.cpp) $(HARNESS_MODEL)
@@ -38,7 +40,7 @@ HARNESS_VFLAGS   := --cc --exe --build -j $(HARNESS_BUILD_JOBS) --top-module shm
                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 HARNESS_CFLAGS   := -std=c++17 -I$(abspath dv/model) -I$(abspath $(HARNESS_DIR))
 
-.PHONY: harness-build harness-test perf harness-coverage
+.PHONY: harness-build harness-test perf
 
 # -----------------------------------------------------------------------------
 # Builds: large is BUILD 0, small is BUILD 1
@@ -47,7 +49,7 @@ HARNESS_CFLAGS   := -std=c++17 -I$(abspath dv/model) -I$(abspath $(HARNESS_DIR))
 define HARNESS_BUILD_RULE
 $(HARNESS_OUT)/$(1)/shm_harness: $(HARNESS_DEPS)
 	@mkdir -p $(HARNESS_OUT)/$(1)
-	$(HARNESS_VERILATOR) $(HARNESS_VFLAGS) $(3) -GBUILD=$(2) -f rtl/shm_top.f dv/tb/shm_tb_top.sv \
+	$(HARNESS_VERILATOR) $(HARNESS_VFLAGS) $(3) -GBUILD=$(2) -f rtl/shm_top.f dv/tb/shm_tb_top.sv $(4) \
 	  $(HARNESS_SRCS) -CFLAGS "$(HARNESS_CFLAGS) -DSHM_BUILD=$(2)" \
 	  --Mdir $(HARNESS_OUT)/$(1) -o shm_harness > $(HARNESS_OUT)/$(1).build.log 2>&1 \
 	  || (tail -40 $(HARNESS_OUT)/$(1).build.log; false)
@@ -55,8 +57,6 @@ endef
 
 $(eval $(call HARNESS_BUILD_RULE,large,0,))
 $(eval $(call HARNESS_BUILD_RULE,small,1,))
-$(eval $(call HARNESS_BUILD_RULE,cov/large,0,--coverage-line --coverage-user))
-$(eval $(call HARNESS_BUILD_RULE,cov/small,1,--coverage-line --coverage-user))
 
 harness-build: $(foreach b,$(HARNESS_BUILDS),$(HARNESS_OUT)/$(b)/shm_harness)
 
@@ -72,12 +72,3 @@ harness-test: harness-build $(HARNESS_VECTORS)/dci_al8_al16.txt
 perf: harness-build
 	bash $(HARNESS_DIR)/shm_run.sh $(HARNESS_OUT) "$(HARNESS_BUILDS)" "$(HARNESS_PERF)" \
 	  $(HARNESS_SEED) $(HARNESS_JOBS) $(HARNESS_KNOWN) $(HARNESS_VECTORS)
-
-# line and branch coverage of the RTL, merged into one report
-harness-coverage: $(HARNESS_OUT)/cov/large/shm_harness $(HARNESS_OUT)/cov/small/shm_harness \
-                  $(HARNESS_VECTORS)/dci_al8_al16.txt
-	-bash $(HARNESS_DIR)/shm_run.sh $(HARNESS_OUT)/cov "$(HARNESS_BUILDS)" "$(HARNESS_TESTS)" \
-	  $(HARNESS_SEED) $(HARNESS_JOBS) $(HARNESS_KNOWN) $(HARNESS_VECTORS) $(HARNESS_OUT)/cov/data
-	verilator_coverage --write-info $(HARNESS_OUT)/cov/coverage.info $(HARNESS_OUT)/cov/data/*.dat
-	verilator_coverage --annotate $(HARNESS_OUT)/cov/annotated $(HARNESS_OUT)/cov/data/*.dat \
-	  | tail -3

@@ -5,6 +5,7 @@
 
 #include "shm_axi_mem.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -98,6 +99,48 @@ bool AxiMem::write_fails(uint32_t addr, uint32_t len) const {
 }
 
 // =============================================================================
+// Read stalls and the read log
+// =============================================================================
+
+int AxiMem::stall_reads(uint32_t lo, uint32_t hi, int id) {
+  stalls_.push_back({lo, hi, id, true});
+  return static_cast<int>(stalls_.size()) - 1;
+}
+
+bool AxiMem::stalled(const ReadLog& read) const {
+  const uint32_t first = read.addr & ~(kBeatBytes - 1);
+  const uint32_t end   = first + kBeatBytes * static_cast<uint32_t>(read.beats);
+  for (const auto& stall : stalls_) {
+    if (!stall.active || (stall.id >= 0 && stall.id != read.id)) continue;
+    if (first < stall.hi && end > stall.lo) return true;
+  }
+  return false;
+}
+
+ReadSeen AxiMem::find_read(uint8_t id, uint32_t addr, uint32_t len, uint64_t from) const {
+  ReadSeen seen;
+  for (const ReadLog& read : reads) {
+    const uint32_t first = read.addr & ~(kBeatBytes - 1);
+    if (read.id != id || read.ar_cycle < from) continue;
+    if (addr < first || addr + len > first + kBeatBytes * static_cast<uint32_t>(read.beats)) continue;
+    seen.issued   = true;
+    seen.ar_cycle = read.ar_cycle;
+    seen.returned = true;
+    for (uint32_t beat = (addr - first) / kBeatBytes; beat <= (addr + len - 1 - first) / kBeatBytes; beat++) {
+      if (beat >= read.beat_cycle.size()) {
+        seen.returned = false;
+        break;
+      }
+      seen.r_cycle = std::max(seen.r_cycle, read.beat_cycle[beat]);
+      seen.error |= read.beat_resp[beat] != 0;
+    }
+    if (!seen.returned) seen.r_cycle = 0;
+    return seen;
+  }
+  return seen;
+}
+
+// =============================================================================
 // Reset
 // =============================================================================
 
@@ -132,7 +175,9 @@ void AxiMem::drive(Vshm_tb_top* top) {
   }
 
   aw_ready_ = rng_.percent(cfg.aw_ready_pct);
-  w_ready_  = rng_.percent(cfg.w_ready_pct) && static_cast<int>(w_q_.size()) < cfg.w_early_beats;
+  // A beat for an accepted AW is always taken, so that w_early_beats of 0 cannot block W.
+  w_ready_  = rng_.percent(cfg.w_ready_pct) &&
+             (!aw_q_.empty() || static_cast<int>(w_q_.size()) < cfg.w_early_beats);
   ar_ready_ = rng_.percent(cfg.ar_ready_pct);
 
   // write response
@@ -154,6 +199,7 @@ void AxiMem::drive(Vshm_tb_top* top) {
     int count = 0;
     for (int id = 0; id < 16; id++) {
       if (read_q_[id].empty() || read_q_[id].front().ready_cycle > now_) continue;
+      if (stalled(reads[read_q_[id].front().log_index])) continue;
       if (!cfg.interleave && r_lock_id_ >= 0 && id != r_lock_id_) continue;
       ready_ids[count++] = id;
     }
@@ -335,7 +381,7 @@ void AxiMem::sample(Vshm_tb_top* top, uint64_t cycle, bool in_reset) {
                top->ar_cache, top->ar_prot, top->ar_qos);
       const uint64_t ready = cycle + rng_.range(cfg.read_latency_min, cfg.read_latency_max);
       read_q_[top->ar_id & 15].push_back(
-          {static_cast<uint8_t>(top->ar_id), top->ar_addr, top->ar_len, 0, ready});
+          {static_cast<uint8_t>(top->ar_id), top->ar_addr, top->ar_len, 0, ready, reads.size()});
       reads.push_back({static_cast<uint8_t>(top->ar_id), top->ar_addr, top->ar_len + 1, cycle});
       if (++reads_outstanding > kMaxOutstanding)
         violation(cycle, "more than eight read bursts outstanding");
@@ -348,7 +394,11 @@ void AxiMem::sample(Vshm_tb_top* top, uint64_t cycle, bool in_reset) {
     if (!top->r_ready) {
       violation(cycle, "RREADY low with read data offered");
     } else {
-      ReadBurst& burst = read_q_[r_cur_id_].front();
+      ReadBurst&     burst = read_q_[r_cur_id_].front();
+      const uint32_t beat  = (burst.addr & ~(kBeatBytes - 1)) + kBeatBytes * burst.beat;
+      ReadLog&       log   = reads[burst.log_index];
+      log.beat_cycle.push_back(cycle);
+      log.beat_resp.push_back(beat_resp(beat, true));
       beats_read++;
       if (burst.beat == burst.len) {
         read_q_[r_cur_id_].pop_front();

@@ -55,11 +55,32 @@ struct WriteLog {
   std::vector<uint8_t> data;       // strobed bytes from addr, first 64 only
 };
 
+// one read burst: AR, then each R beat as it was taken
 struct ReadLog {
-  uint8_t  id;
-  uint32_t addr;
-  int      beats;
-  uint64_t ar_cycle;
+  uint8_t               id;
+  uint32_t              addr;
+  int                   beats;
+  uint64_t              ar_cycle;
+  std::vector<uint64_t> beat_cycle = {};
+  std::vector<uint8_t>  beat_resp  = {};
+};
+
+// Bursts of `id` (any ID when negative) overlapping [lo, hi) return no R beat while
+// the stall is active. Later bursts of the same ID wait behind them.
+struct ReadStall {
+  uint32_t lo;
+  uint32_t hi;
+  int      id;
+  bool     active;
+};
+
+// what the log says of the bytes [addr, addr + len) read on `id` from cycle `from` on
+struct ReadSeen {
+  bool     issued   = false;   // AR accepted
+  bool     returned = false;   // every beat holding the bytes taken
+  bool     error    = false;   // SLVERR or DECERR on one of those beats
+  uint64_t ar_cycle = 0;
+  uint64_t r_cycle  = 0;       // last beat holding the bytes
 };
 
 // =============================================================================
@@ -87,6 +108,14 @@ class AxiMem {
   bool read_fails(uint32_t addr, uint32_t len) const;
   bool write_fails(uint32_t addr, uint32_t len) const;
 
+  // read stalls
+  int  stall_reads(uint32_t lo, uint32_t hi, int id = -1);
+  void release_stall(int handle) { stalls_[handle].active = false; }
+  bool stalled(const ReadLog& read) const;
+
+  // first read on `id` holding [addr, addr + len) whose AR was taken in `from` or later
+  ReadSeen find_read(uint8_t id, uint32_t addr, uint32_t len, uint64_t from) const;
+
   // clocking
   void seed(uint64_t s) { rng_.seed(s); }
   void drive(Vshm_tb_top* top);
@@ -113,6 +142,7 @@ class AxiMem {
     int      len;
     int      beat;
     uint64_t ready_cycle;
+    size_t   log_index;
   };
   struct WriteBurst {
     uint8_t  id;
@@ -148,6 +178,7 @@ class AxiMem {
 
   std::unordered_map<uint32_t, std::vector<uint8_t>> pages_;
   std::vector<ErrorRange> errors_;
+  std::vector<ReadStall>  stalls_;
   Rng rng_;
   uint64_t now_ = 0;
 

@@ -55,6 +55,7 @@ for build in $builds; do
       passed=$((passed + 1))
     elif [ -f "$known" ] && grep -Eq "^($test|$test:$build)([[:space:]]|\$)" "$known"; then
       echo "KNOWN-FAIL $build $test (listed in $known)"
+      grep "^ *FAIL " "$log" | head -12 | sed 's/^ */    /'
       known_failed=$((known_failed + 1))
     else
       echo "FAIL $build $test (log $log)"

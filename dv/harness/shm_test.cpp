@@ -6,6 +6,7 @@
 #include "shm_test.h"
 
 #include <cstdio>
+#include <stdexcept>
 
 namespace shm_tb {
 
@@ -14,9 +15,43 @@ std::vector<TestEntry>& registry() {
   return entries;
 }
 
+// =============================================================================
+// Figures
+// =============================================================================
+
+namespace {
+Bench* figure_bench = nullptr;
+}  // namespace
+
+FigureScope::FigureScope(Bench& bench) { figure_bench = &bench; }
+FigureScope::~FigureScope() { figure_bench = nullptr; }
+
 void report_figure(const std::string& name, double value, const std::string& target, bool met) {
+  const bool info = !target.empty() && target.front() == '(';
   std::printf("  FIGURE %-44s %10.1f  target %-12s %s\n", name.c_str(), value, target.c_str(),
               met ? "met" : "MISS");
+  if (met || info) return;
+  char seen[32];
+  std::snprintf(seen, sizeof seen, "%.1f", value);
+  if (!figure_bench) throw std::runtime_error("figure " + name + " missed its target outside a test");
+  // Bench::fail goes quiet after twelve failures, and the miss must still show.
+  if (figure_bench->errors >= 12) std::printf("  FAIL figure misses its target: %s\n", name.c_str());
+  figure_bench->fail("figure misses its target: " + name, "", target, seen);
+}
+
+// =============================================================================
+// Early-exit operating points
+// =============================================================================
+
+const shm::EePoint& ee_point(const std::string& name) {
+  for (const auto& point : shm::kEePoint)
+    if (name == point.name) return point;
+  throw std::runtime_error("no early-exit setting named " + name);
+}
+
+std::vector<uint8_t> noise_at(Rng& rng, int e, const shm::EePoint& point) {
+  const auto bits = random_bits(rng, e);
+  return shm::bpsk_awgn_llr(bits, point.snr_db, rng.next(), point.scale);
 }
 
 // =============================================================================
@@ -73,6 +108,18 @@ int SetBuilder::add_dci(int size, int rnti_idx, int e, double snr_db, uint8_t ma
 
 int SetBuilder::add_noise(int e, uint8_t mask) {
   return add_llrs(demod_.noise(e, rng_.next()), mask);
+}
+
+int SetBuilder::add_dci_at(int size, int rnti_idx, int e, const shm::EePoint& point, uint8_t mask) {
+  const auto payload = random_bits(rng_, desc.size_a[size]);
+  const auto coded   = shm::encode_dci(payload, desc.rnti[rnti_idx], e);
+  const int  cand    = add_llrs(demod_.awgn(coded, point.snr_db, rng_.next(), point.scale), mask);
+  hidden.push_back({cand, size, rnti_idx, payload});
+  return cand;
+}
+
+int SetBuilder::add_noise_at(int e, const shm::EePoint& point, uint8_t mask) {
+  return add_llrs(noise_at(rng_, e, point), mask);
 }
 
 shm::SearchDesc SetBuilder::finish(uint16_t hit_cap) {

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "shm_bench.h"
+#include "shm_ee_settings.h"
 #include "shm_jobs.h"
 #include "shm_model.h"
 #include "shm_sw.h"
@@ -41,17 +42,46 @@ struct TestRegistration {
   }
 };
 
+// The body runs with its bench registered, so that a figure can fail the test.
 #define SHM_TEST(name, watchdog)                                                    \
-  static void test_##name(Bench&, TestContext&);                                   \
+  static void body_##name(Bench&, TestContext&);                                   \
+  static void test_##name(Bench& bench, TestContext& context) {                    \
+    FigureScope scope(bench);                                                      \
+    body_##name(bench, context);                                                   \
+  }                                                                                \
   static TestRegistration registration_##name(#name, test_##name, watchdog);       \
-  static void test_##name(Bench& bench, [[maybe_unused]] TestContext& context)
+  static void body_##name(Bench& bench, [[maybe_unused]] TestContext& context)
 
 // Metric limit used wherever early exit is on. The correct path at the test SNRs stays
 // well below it, while noise-only paths cross it within the first sorts.
 constexpr uint16_t kMetricLimit = 160;
 
-// figures printed by the measurement tests
+// =============================================================================
+// Figures
+// =============================================================================
+
+// bench of the running test, which a missed figure fails
+class FigureScope {
+ public:
+  explicit FigureScope(Bench& bench);
+  ~FigureScope();
+  FigureScope(const FigureScope&)            = delete;
+  FigureScope& operator=(const FigureScope&) = delete;
+};
+
+// Prints one figure. A target in parentheses, such as "(info)", marks a figure
+// that is only reported. Any other target that is not met fails the test.
 void report_figure(const std::string& name, double value, const std::string& target, bool met);
+
+// =============================================================================
+// Early-exit operating points
+// =============================================================================
+
+// the generated setting of point "p1", "p2" or "p3"; an unknown name throws
+const shm::EePoint& ee_point(const std::string& name);
+
+// random bits through the demodulator model at the point's SNR and scale
+std::vector<uint8_t> noise_at(Rng& rng, int e, const shm::EePoint& point);
 
 // =============================================================================
 // Memory layout
@@ -113,6 +143,10 @@ class SetBuilder {
   int add_at(uint32_t llr_addr, int e, uint8_t mask);
   int add_dci(int size, int rnti_idx, int e, double snr_db, uint8_t mask = 0xF);
   int add_noise(int e, uint8_t mask = 0xF);
+
+  // the same at an early-exit operating point
+  int add_dci_at(int size, int rnti_idx, int e, const shm::EePoint& point, uint8_t mask = 0xF);
+  int add_noise_at(int e, const shm::EePoint& point, uint8_t mask = 0xF);
   shm::SearchDesc finish(uint16_t hit_cap);
 
   uint32_t last_llr_addr = 0;

@@ -6,6 +6,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <fstream>
+#include <map>
 #include <sstream>
 
 #include "shm_pbch.h"
@@ -120,14 +121,149 @@ shm::SearchDesc dci_set(Bench& bench, Layout& layout, Rng& rng, int count, int e
 // Ring helpers
 // =============================================================================
 
-void post_with_room(Bench& bench, Software& sw, int ring, const std::array<uint8_t, shm::kDescBytes>& desc) {
+// Cycle in which each descriptor was posted. Its read is the first one of its slot
+// from then on, which tells it apart from the read of an earlier wrap.
+struct Posts {
+  std::map<std::pair<int, uint16_t>, uint64_t> cycle;
+};
+
+uint16_t post_at(Bench& bench, Software& sw, Posts& posts, int ring,
+                 const std::array<uint8_t, shm::kDescBytes>& desc, bool doorbell = true) {
+  const uint64_t cycle = bench.cycle;
+  const uint16_t index = sw.post(ring, desc, doorbell);
+  posts.cycle[{ring, index}] = cycle;
+  return index;
+}
+
+void post_with_room(Bench& bench, Software& sw, Posts& posts, int ring,
+                    const std::array<uint8_t, shm::kDescBytes>& desc) {
   const uint64_t end = bench.cycle + 400000;
   while (static_cast<uint16_t>(sw.prod[ring] - sw.completed[ring]) >= (1u << sw.rings[ring].size_log)) {
     if (bench.cycle > end) throw Hang("ring " + std::to_string(ring) + " never drained");
     bench.step(16);
     sw.service();
   }
-  sw.post(ring, desc);
+  post_at(bench, sw, posts, ring, desc);
+}
+
+void post_with_room(Bench& bench, Software& sw, int ring, const std::array<uint8_t, shm::kDescBytes>& desc) {
+  Posts unused;
+  post_with_room(bench, sw, unused, ring, desc);
+}
+
+uint32_t desc_slot(const Software& sw, int ring, uint16_t index) {
+  return sw.rings[ring].base + shm::kDescBytes * (index & ((1u << sw.rings[ring].size_log) - 1));
+}
+
+// =============================================================================
+// Abort records against the descriptor reads
+// =============================================================================
+
+struct CookieTally {
+  int returned   = 0;   // descriptor read returned before the ABORT write
+  int in_flight  = 0;   // AR taken, data not all back at the write
+  int unread     = 0;   // no AR before the write
+  int same_cycle = 0;   // last beat in the cycle of the write
+  int own_status = 0;   // completed with its own status after the write
+  int late_ar    = 0;   // descriptor AR taken after the write
+  int late_most  = 0;   // cycles from the write to the latest such AR
+
+  std::string str() const {
+    return std::to_string(returned) + " read before the ABORT write, " + std::to_string(in_flight) +
+           " in flight, " + std::to_string(unread) + " not read, " + std::to_string(same_cycle) +
+           " returned in the cycle of the write, " + std::to_string(own_status) + " with their own status, " +
+           std::to_string(late_ar) + " with the AR after the write (at most " + std::to_string(late_most) +
+           " cycles)";
+  }
+};
+
+struct AbortRun {
+  Abort    abort;
+  size_t   seen_from = 0;
+  uint16_t open_from = 0;
+};
+
+AbortRun begin_abort(Bench& bench, Software& sw, int ring) {
+  AbortRun run;
+  run.seen_from = sw.seen.size();
+  run.open_from = sw.completed[ring];
+  run.abort     = start_abort(bench, sw, ring);
+  return run;
+}
+
+// Every job of the ring that was open at the ABORT write completes once, in ring
+// order, with the model's record or ABORTED. COOKIE_VALID is 1 exactly when its
+// descriptor read returned without error before the write. A read whose last
+// beat is taken in the cycle of the write is not ordered by the specification,
+// so either value is taken there and counted.
+void check_abort_cookies(Bench& bench, const Software& sw, const Posts& posts, const AbortRun& run,
+                         CookieTally& tally, const std::string& what) {
+  const int ring     = run.abort.ring;
+  uint16_t  expected = run.open_from;
+  for (size_t k = run.seen_from; k < sw.seen.size(); k++) {
+    const shm::CplRecord& rec = sw.seen[k];
+    if (rec.ring != ring || static_cast<int16_t>(rec.index - run.abort.prod) >= 0) continue;
+    if (static_cast<int16_t>(rec.index - run.open_from) < 0) continue;
+    if (rec.index != expected) {
+      bench.fail("aborted ring out of order or duplicated", what, "index " + std::to_string(expected),
+                 rec.str());
+      return;
+    }
+    expected++;
+
+    const shm::JobOutcome* job = nullptr;
+    for (auto it = sw.done_jobs.rbegin(); it != sw.done_jobs.rend() && !job; ++it)
+      if (it->cpl.ring == ring && it->cpl.index == rec.index) job = &*it;
+    const auto post = posts.cycle.find({ring, rec.index});
+    if (!job || post == posts.cycle.end()) {
+      bench.fail("abort record without a posted job", what, "a job posted by the test", rec.str());
+      continue;
+    }
+
+    const ReadSeen read   = bench.mem.find_read(0, desc_slot(sw, ring, rec.index), shm::kDescBytes, post->second);
+    const bool     before = read.returned && read.r_cycle < run.abort.cycle;
+    const bool     same   = read.returned && read.r_cycle == run.abort.cycle;
+    shm::CplRecord model  = job->cpl;
+    model.phase           = rec.phase;
+    const auto     bytes  = rec.bytes();
+    const auto     own    = model.bytes();
+    const auto     valid  = shm::aborted_record(model, !read.error).bytes();
+    const auto     none   = shm::aborted_record(model, false).bytes();
+
+    bool ok = bytes == none;
+    if (before) ok = bytes == own || bytes == valid;
+    if (same) ok |= bytes == own || bytes == valid;
+    if (!ok) {
+      char stimulus[200];
+      std::snprintf(stimulus, sizeof stimulus,
+                    "ring %d descriptor %u, ABORT write in cycle %llu, descriptor AR %s%llu, last R beat %s%llu%s",
+                    ring, rec.index, static_cast<unsigned long long>(run.abort.cycle), read.issued ? "" : "none ",
+                    static_cast<unsigned long long>(read.ar_cycle), read.returned ? "" : "none ",
+                    static_cast<unsigned long long>(read.r_cycle), read.error ? " with error" : "");
+      const std::string want = before ? shm::aborted_record(model, !read.error).str() + " or " + model.str()
+                                      : shm::aborted_record(model, false).str();
+      bench.fail("COOKIE_VALID under abort", stimulus, want, rec.str());
+    }
+    if (same) tally.same_cycle++;
+    else if (before) tally.returned++;
+    else if (read.issued && read.ar_cycle <= run.abort.cycle) tally.in_flight++;
+    else tally.unread++;
+    if (read.issued && read.ar_cycle > run.abort.cycle) {
+      tally.late_ar++;
+      tally.late_most = std::max(tally.late_most, static_cast<int>(read.ar_cycle - run.abort.cycle));
+    }
+    tally.own_status += bytes == own && rec.status != shm::kStAborted;
+  }
+  if (expected != run.abort.prod)
+    bench.fail("records of the aborted ring", what, "indices " + std::to_string(run.open_from) + " to " +
+               std::to_string(static_cast<uint16_t>(run.abort.prod - 1)) + " once each",
+               "up to " + std::to_string(static_cast<uint16_t>(expected - 1)));
+}
+
+void end_abort(Bench& bench, Software& sw, const Posts& posts, const AbortRun& run, CookieTally& tally,
+               const std::string& what) {
+  finish_abort(bench, sw, run.abort, what);
+  check_abort_cookies(bench, sw, posts, run, tally, what);
 }
 
 // first LLR address of every candidate of a set
@@ -453,17 +589,19 @@ SHM_TEST(abort_search, 400000) {
   sw.check_engines = false;
   standard_setup(bench, sw, 4, 6);
   bench.wr(reg::kIrqEnable, 4);
-  Layout layout;
-  Arena  uci_area(0x02000000);
+  Layout      layout;
+  Arena       uci_area(0x02000000);
+  Posts       posts;
+  CookieTally tally;
 
   for (int trial = 0; trial < 2; trial++) {
     const auto set   = dci_set(bench, layout, rng, 12, 864);
     const auto first = candidate_starts(bench, set);
-    sw.post_search(set);
-    sw.post_search(dci_set(bench, layout, rng, 6, 432));
-    for (int i = 0; i < 3; i++) sw.post(1, clean_pbch(bench, layout, rng).bytes());
-    sw.post(2, place_uci(bench, rng, uci_area).bytes());
-    sw.post(3, shm::simple_desc(shm::kDescNop, 0x3000 + trial));
+    post_at(bench, sw, posts, 0, set.bytes());
+    post_at(bench, sw, posts, 0, dci_set(bench, layout, rng, 6, 432).bytes());
+    for (int i = 0; i < 3; i++) post_at(bench, sw, posts, 1, clean_pbch(bench, layout, rng).bytes());
+    post_at(bench, sw, posts, 2, place_uci(bench, rng, uci_area).bytes());
+    post_at(bench, sw, posts, 3, shm::simple_desc(shm::kDescNop, 0x3000 + trial));
 
     // every engine decoding a candidate of the set, more candidates queued
     const int wanted = bench.engines + 1;
@@ -475,16 +613,20 @@ SHM_TEST(abort_search, 400000) {
       if (bench.rd(reg::eng(e, reg::kEngBusy)) == busy[e])
         bench.fail("engines busy at the abort", "12 candidates of 864 LLRs", "ENG_BUSY advancing",
                    "engine " + std::to_string(e) + " idle");
-    const Abort abort = start_abort(bench, sw, 0);
+
+    // a descriptor posted just ahead of the write, so its read is in flight or not yet issued
+    post_at(bench, sw, posts, 0, dci_set(bench, layout, rng, 1, 216).bytes());
+    const AbortRun run = begin_abort(bench, sw, 0);
 
     // posted during the abort, read after the restart
-    sw.post_search(dci_set(bench, layout, rng, 2, 216));
+    post_at(bench, sw, posts, 0, dci_set(bench, layout, rng, 2, 216).bytes());
     bench.wait_until([&] { return bench.irq(); }, 100000, "abort interrupt");
-    finish_abort(bench, sw, abort, "abort of ring 0, trial " + std::to_string(trial));
+    end_abort(bench, sw, posts, run, tally, "abort of ring 0, trial " + std::to_string(trial));
     if (bench.irq()) bench.fail("interrupt after IRQ_STATUS.ABORT clear", "", "low", "high");
     sw.run_until_done(200000, 32);
   }
   std::printf("  %d ABORTED records checked\n", sw.aborted_records);
+  std::printf("  descriptors of the aborted ring: %s\n", tally.str().c_str());
   if (!sw.aborted_records) bench.fail("abort with candidates in flight", "two trials", "ABORTED records", "none");
   sw.check_end();
 }
@@ -500,8 +642,10 @@ SHM_TEST(abort_random, 400000) {
   Software sw(bench);
   sw.check_engines = false;
   standard_setup(bench, sw, 3, 5);
-  Layout layout;
-  Arena  uci_area(0x02000000);
+  Layout      layout;
+  Arena       uci_area(0x02000000);
+  Posts       posts;
+  CookieTally tally;
 
   int stalled = 0;
   for (int round = 0; round < 6; round++) {
@@ -509,21 +653,25 @@ SHM_TEST(abort_random, 400000) {
       const int list = static_cast<int>(rng.below(4));
       switch (rng.below(5)) {
         case 0:
-        case 1: post_with_room(bench, sw, 0, dci_set(bench, layout, rng, 1 + list, 288).bytes()); break;
-        case 2: post_with_room(bench, sw, 1, clean_pbch(bench, layout, rng, list).bytes()); break;
-        case 3: post_with_room(bench, sw, 2, place_uci(bench, rng, uci_area).bytes()); break;
-        default: post_with_room(bench, sw, 3, shm::simple_desc(list & 1 ? shm::kDescNop : shm::kDescFence, i)); break;
+        case 1: post_with_room(bench, sw, posts, 0, dci_set(bench, layout, rng, 1 + list, 288).bytes()); break;
+        case 2: post_with_room(bench, sw, posts, 1, clean_pbch(bench, layout, rng, list).bytes()); break;
+        case 3: post_with_room(bench, sw, posts, 2, place_uci(bench, rng, uci_area).bytes()); break;
+        default:
+          post_with_room(bench, sw, posts, 3, shm::simple_desc(list & 1 ? shm::kDescNop : shm::kDescFence, i));
+          break;
       }
     }
     bench.step(static_cast<int>(rng.below(3000)));
     sw.service();
     const int ring = round < 4 ? static_cast<int>(round % 2) : static_cast<int>(rng.below(4));
     stalled += bench.mem.reads_outstanding > 0;
-    const Abort abort = start_abort(bench, sw, ring);
-    finish_abort(bench, sw, abort, "round " + std::to_string(round) + " abort of ring " + std::to_string(ring));
+    const AbortRun run = begin_abort(bench, sw, ring);
+    end_abort(bench, sw, posts, run, tally,
+              "round " + std::to_string(round) + " abort of ring " + std::to_string(ring));
   }
   sw.run_until_done(300000, 32);
   std::printf("  %d ABORTED records, %d of 6 aborts with reads outstanding\n", sw.aborted_records, stalled);
+  std::printf("  descriptors of the aborted rings: %s\n", tally.str().c_str());
   if (!stalled) bench.fail("reads outstanding at an abort", "6 rounds", "at least one", "none");
 
   // new sets on the aborted rings decode correctly
@@ -534,7 +682,7 @@ SHM_TEST(abort_random, 400000) {
 }
 
 // =============================================================================
-// Idle, PBCH and maintenance rings, FENCE and abort
+// Idle, PBCH and maintenance rings, FENCE, descriptor reads in flight
 // =============================================================================
 
 SHM_TEST(abort_corners, 400000) {
@@ -543,44 +691,72 @@ SHM_TEST(abort_corners, 400000) {
   Software sw(bench);
   sw.check_engines = false;
   standard_setup(bench, sw, 4, 6);
-  Layout layout;
+  Layout      layout;
+  Posts       posts;
+  CookieTally tally;
 
   // idle ring, then a disabled ring with descriptors waiting
-  finish_abort(bench, sw, start_abort(bench, sw, 2), "abort of idle ring 2");
+  end_abort(bench, sw, posts, begin_abort(bench, sw, 2), tally, "abort of idle ring 2");
   sw.rings[3].enable = false;
   bench.wr(reg::ring(3, reg::kRingCtrl), 0);
-  for (int i = 0; i < 3; i++) sw.post(3, shm::simple_desc(shm::kDescNop, 0x700 + i));
-  finish_abort(bench, sw, start_abort(bench, sw, 3), "abort of disabled ring 3 with 3 NOPs");
+  for (int i = 0; i < 3; i++) post_at(bench, sw, posts, 3, shm::simple_desc(shm::kDescNop, 0x700 + i));
+  end_abort(bench, sw, posts, begin_abort(bench, sw, 3), tally, "abort of disabled ring 3 with 3 NOPs");
   sw.rings[3].enable = true;
   bench.wr(reg::ring(3, reg::kRingCtrl), 1);
 
   // PBCH ring with decodes in flight
   const uint32_t lo = layout.llrs.take(0);
-  for (int i = 0; i < 6; i++) sw.post(1, clean_pbch(bench, layout, rng, 3).bytes());
+  for (int i = 0; i < 6; i++) post_at(bench, sw, posts, 1, clean_pbch(bench, layout, rng, 3).bytes());
   const uint32_t hi = layout.llrs.take(0);
   bench.wait_until([&] { return llr_reads_since(bench, 0, lo, hi) >= 1; }, 100000, "PBCH LLR read");
   bench.step(300);
-  finish_abort(bench, sw, start_abort(bench, sw, 1), "abort of ring 1 with PBCH decodes in flight");
+  end_abort(bench, sw, posts, begin_abort(bench, sw, 1), tally, "abort of ring 1 with PBCH decodes in flight");
 
   // maintenance ring with a FENCE waiting on a disabled ring
   sw.rings[0].enable = false;
   bench.wr(reg::ring(0, reg::kRingCtrl), 0);
-  sw.post_search(dci_set(bench, layout, rng, 2, 216));
-  sw.post(3, shm::simple_desc(shm::kDescFence, 0xFE0));
+  post_at(bench, sw, posts, 0, dci_set(bench, layout, rng, 2, 216).bytes());
+  post_at(bench, sw, posts, 3, shm::simple_desc(shm::kDescFence, 0xFE0));
   bench.step(2000);
   sw.service();
-  finish_abort(bench, sw, start_abort(bench, sw, 3), "abort of ring 3 with a FENCE waiting");
+  end_abort(bench, sw, posts, begin_abort(bench, sw, 3), tally, "abort of ring 3 with a FENCE waiting");
   bench.check_eq("FENCE status", shm::kStAborted, sw.seen.back().status, "FENCE waiting on disabled ring 0");
 
   // FENCE waiting on the ring that is aborted
-  sw.post(3, shm::simple_desc(shm::kDescFence, 0xFE1));
+  post_at(bench, sw, posts, 3, shm::simple_desc(shm::kDescFence, 0xFE1));
   bench.step(1000);
-  const Abort abort = start_abort(bench, sw, 0);
+  const AbortRun run = begin_abort(bench, sw, 0);
   auto second = bench.lite.write(reg::ring(0, reg::kRingCtrl), 0x100u);
   bench.wait_op(second, "second ABORT");
-  finish_abort(bench, sw, abort, "abort of disabled ring 0 under a FENCE, second ABORT write");
+  end_abort(bench, sw, posts, run, tally, "abort of disabled ring 0 under a FENCE, second ABORT write");
   sw.run_until_done(100000, 32);
   bench.check_eq("FENCE after the aborted ring", shm::kStOk, sw.seen.back().status, "FENCE on ring 3");
+
+  // descriptor read held over the ABORT write, once clean and once ending in SLVERR
+  for (int variant = 0; variant < 2; variant++) {
+    const std::string what  = variant ? "NOP descriptor read held over the ABORT write, SLVERR on beat 1"
+                                       : "NOP descriptor read held over the ABORT write";
+    const uint16_t    index = sw.prod[3];
+    const uint32_t    slot  = desc_slot(sw, 3, index);
+    const int         stall = bench.mem.stall_reads(slot, slot + shm::kDescBytes, 0);
+    if (variant) bench.mem.add_error(slot + 16, slot + 17, 2, true, false);
+    const uint64_t posted = bench.cycle;
+    post_at(bench, sw, posts, 3, shm::simple_desc(shm::kDescNop, 0xD00 + variant));
+    bench.wait_until([&] { return bench.mem.find_read(0, slot, shm::kDescBytes, posted).issued; }, 20000,
+                     "held descriptor AR");
+    const AbortRun held = begin_abort(bench, sw, 3);
+    bench.step(400);
+    bench.check_eq("RING_STAT while the descriptor read is held", 0x2, bench.rd(reg::ring(3, reg::kRingStat)),
+                   what);
+    bench.mem.release_stall(stall);
+    end_abort(bench, sw, posts, held, tally, what);
+    bench.mem.clear_errors();
+    bench.check_eq("ERR_STATUS.DESC after the abort", 0, bench.rd(reg::kErrStatus) & 0xF0u, what);
+    bench.check_eq("IRQ_STATUS.ERR after the abort", 0, bench.rd(reg::kIrqStatus) & 2u, what);
+  }
+  if (tally.in_flight < 2)
+    bench.fail("descriptor reads in flight at an ABORT write", "two held NOP reads", "at least 2",
+               std::to_string(tally.in_flight));
 
   sw.rings[0].enable = true;
   bench.wr(reg::ring(0, reg::kRingCtrl), 1);
@@ -588,41 +764,203 @@ SHM_TEST(abort_corners, 400000) {
   sw.post(1, clean_pbch(bench, layout, rng).bytes());
   sw.run_until_done(400000, 32);
   std::printf("  %d ABORTED records checked\n", sw.aborted_records);
+  std::printf("  descriptors of the aborted rings: %s\n", tally.str().c_str());
   sw.check_end();
 }
 
 // =============================================================================
-// LLR read errors on rings 0 and 1 while the other rings proceed
+// LLR read errors on rings 0 and 1 while the other rings proceed, then aborts
 // =============================================================================
 
-SHM_TEST(abort_llr_error, 200000) {
+SHM_TEST(abort_llr_error, 300000) {
   Rng rng(bench.seed + 6300);
   bench.reset();
   Software sw(bench);
   standard_setup(bench, sw, 4, 6);
-  Layout layout;
-  Arena  uci_area(0x02000000);
+  Layout      layout;
+  Arena       uci_area(0x02000000);
+  Posts       posts;
+  CookieTally tally;
 
   SetBuilder set(bench, layout, rng);
   set.desc.list_code = 2;
   for (int c = 0; c < 6; c++) set.add_dci(0, 0, 432, 99.0, 0x1);
   const uint32_t failing = set.cands[3].llr_addr;
   bench.mem.add_error(failing + 100, failing + 101, 2, true, false);
-  sw.post_search(set.finish(8));
+  post_at(bench, sw, posts, 0, set.finish(8).bytes());
   const auto pbch = clean_pbch(bench, layout, rng);
   bench.mem.add_error(pbch.llr_addr + 600, pbch.llr_addr + 601, 3, true, false);
-  sw.post(1, pbch.bytes());
+  post_at(bench, sw, posts, 1, pbch.bytes());
 
   for (int i = 0; i < 4; i++) {
-    sw.post_search(dci_set(bench, layout, rng, 2, 432));
-    sw.post(1, clean_pbch(bench, layout, rng).bytes());
-    sw.post(2, place_uci(bench, rng, uci_area).bytes());
-    sw.post(3, shm::simple_desc(shm::kDescNop, 0x900 + i));
+    post_at(bench, sw, posts, 0, dci_set(bench, layout, rng, 2, 432).bytes());
+    post_at(bench, sw, posts, 1, clean_pbch(bench, layout, rng).bytes());
+    post_at(bench, sw, posts, 2, place_uci(bench, rng, uci_area).bytes());
+    post_at(bench, sw, posts, 3, shm::simple_desc(shm::kDescNop, 0x900 + i));
   }
   sw.run_until_done(300000, 32);
   int read_errors = 0;
   for (const auto& job : sw.done_jobs) read_errors += job.cpl.status == shm::kStReadErr;
   bench.check_eq("READ_ERR completions", 2, read_errors, "SLVERR on a candidate and a PBCH block");
+
+  // abort of ring 0 while a set meets its LLR error
+  sw.check_engines = false;
+  for (int trial = 0; trial < 2; trial++) {
+    SetBuilder bad(bench, layout, rng);
+    bad.desc.list_code = 2;
+    for (int c = 0; c < 6; c++) bad.add_dci(0, 0, 432, 99.0, 0x1);
+    const uint32_t at = bad.cands[1 + trial].llr_addr;
+    bench.mem.add_error(at + 50, at + 51, 2, true, false);
+    const auto   desc   = bad.finish(8);
+    const auto   starts = candidate_starts(bench, desc);
+    const size_t from   = bench.mem.reads.size();
+    post_at(bench, sw, posts, 0, desc.bytes());
+    post_at(bench, sw, posts, 0, dci_set(bench, layout, rng, 3, 432).bytes());
+    post_at(bench, sw, posts, 1, clean_pbch(bench, layout, rng).bytes());
+    post_at(bench, sw, posts, 2, place_uci(bench, rng, uci_area).bytes());
+    bench.wait_until([&] { return candidates_read(bench, from, starts) >= 2 + trial; }, 100000,
+                     "LLR reads of the set");
+    bench.step(static_cast<int>(rng.below(200)));
+    post_at(bench, sw, posts, 0, dci_set(bench, layout, rng, 1, 216).bytes());
+    const AbortRun run = begin_abort(bench, sw, 0);
+    end_abort(bench, sw, posts, run, tally,
+              "abort of ring 0 with an LLR error in flight, trial " + std::to_string(trial));
+    sw.run_until_done(300000, 32);
+  }
+  std::printf("  descriptors of the aborted ring: %s\n", tally.str().c_str());
+  sw.check_end();
+}
+
+// =============================================================================
+// PBCH ring abort held open by its descriptor read while search sets decode
+// =============================================================================
+
+namespace {
+
+// 48 candidates, a third each at E of 108, 216 and 432, one in eight hiding a
+// DCI, in random order
+shm::SearchDesc mixed_set(Bench& bench, Layout& layout, Rng& rng) {
+  std::vector<std::pair<int, bool>> plans;
+  const int levels[3] = {108, 216, 432};
+  for (int level = 0; level < 3; level++)
+    for (int c = 0; c < 16; c++) plans.push_back({levels[level], c % 8 == 3});
+  for (size_t i = plans.size() - 1; i > 0; i--) std::swap(plans[i], plans[rng.below(static_cast<uint32_t>(i + 1))]);
+
+  SetBuilder set(bench, layout, rng);
+  set.desc.size_a[0]    = 40;
+  set.desc.metric_limit = kMetricLimit;
+  for (const auto& plan : plans) {
+    if (plan.second) set.add_dci(0, 0, plan.first, 6.0, 0x1);
+    else set.add_noise(plan.first, 0x1);
+  }
+  return set.finish(16);
+}
+
+// Lowest engine busy fraction from the ABORT write to the last decode. The
+// sustained-rate target is 92% from first start to last finish. This window
+// opens with the slots of the stopped PBCH jobs empty, so each engine makes one
+// refill (construction and LLR fetch, about 400 cycles) that the target's window
+// does not hold, 2% of the 20,000 cycles that 96 candidates take on two engines.
+constexpr double kHeldBusyMin = 0.90;
+
+}  // namespace
+
+SHM_TEST(abort_hold_other_ring, 1500000) {
+  Rng rng(bench.seed + 6400);
+  bench.reset();
+  Software sw(bench);
+  sw.check_engines = false;
+  const int prio[4] = {0, 3, 0, 0};
+  standard_setup(bench, sw, 4, 6, prio);
+  Layout      layout;
+  Posts       posts;
+  CookieTally tally;
+
+  // both search sets read before the stall, which holds every later read on ID 0
+  std::vector<uint16_t> sets;
+  for (int s = 0; s < 2; s++) sets.push_back(post_at(bench, sw, posts, 0, mixed_set(bench, layout, rng).bytes()));
+  bench.wait_until(
+      [&] {
+        for (uint16_t index : sets)
+          if (!bench.mem.find_read(0, desc_slot(sw, 0, index), shm::kDescBytes, posts.cycle[{0, index}]).returned)
+            return false;
+        return true;
+      },
+      50000, "search set descriptor reads");
+
+  // PBCH jobs at the higher priority take engine slots, the fifth descriptor read is held
+  const uint16_t held_index = static_cast<uint16_t>(sw.prod[1] + 4);
+  const uint32_t held_slot  = desc_slot(sw, 1, held_index);
+  const int      stall      = bench.mem.stall_reads(held_slot, held_slot + shm::kDescBytes, 0);
+  const uint32_t pbch_lo    = layout.llrs.take(0);
+  const size_t   reads_from = bench.mem.reads.size();
+  for (int i = 0; i < 8; i++) post_at(bench, sw, posts, 1, clean_pbch(bench, layout, rng, 3).bytes());
+  const uint32_t pbch_hi = layout.llrs.take(0);
+  bench.wait_until(
+      [&] {
+        return bench.mem.find_read(0, held_slot, shm::kDescBytes, posts.cycle[{1, held_index}]).issued &&
+               llr_reads_since(bench, reads_from, pbch_lo, pbch_hi) >= 8;
+      },
+      100000, "PBCH LLR reads and the held descriptor read");
+  bench.step(300);
+
+  const std::string stimulus = "two sets of 48 mixed candidates on ring 0, 8 PBCH jobs on ring 1 at PRIO 3, "
+                               "ring 1 aborted with its fifth descriptor read held";
+  const AbortRun run = begin_abort(bench, sw, 1);
+  std::printf("  ABORT of ring 1 taken in cycle %llu\n", static_cast<unsigned long long>(run.abort.cycle));
+  std::fflush(stdout);
+  uint32_t       base[2] = {}, last_value[2] = {};
+  uint64_t       start = 0, last_change = 0;
+  for (int e = 0; e < bench.engines; e++) {
+    auto op = bench.lite.read(reg::eng(e, reg::kEngBusy));
+    bench.wait_op(op, "ENG_BUSY");
+    if (!start) start = op->accept_cycle;
+    base[e] = last_value[e] = op->rdata;
+  }
+
+  // hold the read until the search sets are done, or long past the time they need
+  const uint64_t cap   = bench.cycle + 200000;
+  int            polls = 0;
+  while (sw.completed[0] != sw.prod[0] && bench.cycle < cap) {
+    for (int e = 0; e < bench.engines; e++) {
+      auto op = bench.lite.read(reg::eng(e, reg::kEngBusy));
+      bench.wait_op(op, "ENG_BUSY");
+      if (op->rdata != last_value[e]) {
+        last_change   = op->accept_cycle;
+        last_value[e] = op->rdata;
+      }
+    }
+    if (++polls % 16 == 0) sw.service();
+  }
+  const bool finished = sw.completed[0] == sw.prod[0];
+  bench.check_eq("RING_STAT of ring 1 while its descriptor read is held", 0x2,
+                 bench.rd(reg::ring(1, reg::kRingStat)), stimulus);
+  const uint64_t release = bench.cycle;
+  bench.mem.release_stall(stall);
+  end_abort(bench, sw, posts, run, tally, "abort of ring 1 held by a descriptor read");
+
+  // no decode after the write: the window runs to the end of the hold
+  const uint64_t end    = last_change ? last_change : release;
+  const double   span   = end > start ? static_cast<double>(end - start) : 0.0;
+  double         lowest = 1.0;
+  for (int e = 0; e < bench.engines; e++)
+    lowest = std::min(lowest, span > 0 ? static_cast<uint32_t>(last_value[e] - base[e]) / span : 0.0);
+  std::printf("  ring 0 busy %.1f%% over %.0f cycles from the ABORT write, sets %s while the abort was held\n",
+              100.0 * lowest, span, finished ? "finished" : "not finished");
+  std::printf("  descriptors of the aborted ring: %s\n", tally.str().c_str());
+  if (!finished)
+    bench.fail("search sets while the PBCH abort is held", stimulus, "both sets completed within 200,000 cycles",
+               std::to_string(static_cast<uint16_t>(sw.prod[0] - sw.completed[0])) + " open");
+  if (lowest < kHeldBusyMin) {
+    char seen[64];
+    std::snprintf(seen, sizeof seen, "%.1f%%", 100.0 * lowest);
+    bench.fail("engine busy fraction of ring 0 while ring 1 aborts", stimulus,
+               "at least " + std::to_string(static_cast<int>(100 * kHeldBusyMin)) + "% on every engine", seen);
+  }
+
+  // the restarted ring decodes again
+  sw.post(1, clean_pbch(bench, layout, rng).bytes());
+  sw.run_until_done(300000, 32);
   sw.check_end();
 }
 

@@ -109,9 +109,10 @@ SHM_TEST(perf_cycles, 4000000) {
 namespace {
 
 // A third each at N of 128, 256 and 512, six of the 48 hiding a DCI, once in
-// aggregation-level order and once shuffled. A read latency of 0 keeps the
-// memory model's own random latency.
+// aggregation-level order and once shuffled, all at the sustained-rate point.
+// A read latency of 0 keeps the memory model's own random latency.
 void measure_busy(Bench& bench, int read_latency, const std::string& label) {
+  const shm::EePoint& point = ee_point("p3");
   for (int order = 0; order < 2; order++) {
     Rng rng(bench.seed + 4100 + order);
     if (read_latency > 0) {
@@ -133,10 +134,10 @@ void measure_busy(Bench& bench, int read_latency, const std::string& label) {
 
     SetBuilder set(bench, layout, rng);
     set.desc.size_a[0]    = 40;
-    set.desc.metric_limit = kMetricLimit;
+    set.desc.metric_limit = point.limit;
     for (const auto& plan : plans) {
-      if (plan.dci) set.add_dci(0, 0, plan.e, 6.0, 0x1);
-      else set.add_noise(plan.e, 0x1);
+      if (plan.dci) set.add_dci_at(0, 0, plan.e, point, 0x1);
+      else set.add_noise_at(plan.e, point, 0x1);
     }
     sw.post_search(set.finish(16), false);
     const BusyWindow window = run_and_watch(bench, sw, 4000000);
@@ -163,72 +164,66 @@ SHM_TEST(perf_busy_lat150, 10000000) { measure_busy(bench, 150, "read latency 15
 // Noise-only decode time against the full decode
 // =============================================================================
 
-SHM_TEST(perf_noise, 6000000) {
-  Rng rng(bench.seed + 4200);
+namespace {
+
+// Noise-only candidates at one operating point, decoded once with early exit
+// and once more from the same LLRs with EE_DIS set. The figure is the mean
+// decode time of the first pass against that of the second.
+void measure_noise(Bench& bench, const std::string& point_name, const std::vector<int>& sizes, int per_size) {
+  const shm::EePoint& point = ee_point(point_name);
+  Rng rng(bench.seed + 4200 + static_cast<uint64_t>(point_name.back()));
   bench.reset();
   Software sw(bench);
   standard_setup(bench, sw);
   Layout layout;
+  std::printf("  point %s: Es/N0 %.2f dB, scale %.2f, metric limit %u\n", point.name, point.snr_db, point.scale,
+              point.limit);
 
   double per_job[2] = {0, 0};
+  uint32_t early[2] = {0, 0};
   std::vector<shm::Candidate> cands;
   for (int pass = 0; pass < 2; pass++) {
     SetBuilder set(bench, layout, rng);
     set.desc.size_a[0]    = 40;
-    set.desc.metric_limit = kMetricLimit;
-    set.desc.ee_dis       = pass == 1;
-    if (pass == 0)
-      for (int c = 0; c < 16; c++) set.add_noise(c % 2 ? 432 : 864, 0x1);
-    else
-      for (const auto& cand : cands) set.add_at(cand.llr_addr, cand.e, cand.mask);
-    cands = set.cands;
-    sw.post_search(set.finish(16), false);
-    const BusyWindow window = run_and_watch(bench, sw, 3000000);
-    uint32_t busy = 0, jobs = 0;
-    for (int e = 0; e < bench.engines; e++) {
-      busy += window.busy[e];
-      jobs += window.jobs[e];
-    }
-    per_job[pass] = jobs ? static_cast<double>(busy) / jobs : 0;
-  }
-  const double ratio = per_job[1] > 0 ? per_job[0] / per_job[1] : 1.0;
-  report_figure("noise-only mean decode, early exit (cycles)", per_job[0], "(info)", true);
-  report_figure("noise-only mean decode, full (cycles)", per_job[1], "(info)", true);
-  report_figure("noise-only decode time against full (%)", 100.0 * ratio, "<= 70", ratio <= 0.70);
-
-  // The same at the accuracy run's operating point (N 512, E 864, 6-bit LLRs
-  // at scale 8 and -10.25 dB), with the lowest limit that costs no detection
-  // there. The LLRs carry random bits, which no candidate's code word holds.
-  constexpr uint16_t kLimitAtOperatingPoint = 1280;
-  double             point_per_job[2]       = {0, 0};
-  cands.clear();
-  for (int pass = 0; pass < 2; pass++) {
-    SetBuilder set(bench, layout, rng);
-    set.desc.size_a[0]    = 40;
-    set.desc.metric_limit = kLimitAtOperatingPoint;
+    set.desc.metric_limit = point.limit;
     set.desc.ee_dis       = pass == 1;
     if (pass == 0) {
-      for (int c = 0; c < 16; c++) {
-        const auto bits = random_bits(rng, 864);
-        set.add_llrs(shm::bpsk_awgn_llr(bits, -10.25, rng.next(), 8.0), 0x1);
-      }
+      for (int c = 0; c < per_size; c++)
+        for (int e : sizes) set.add_noise_at(e, point, 0x1);
     } else {
       for (const auto& cand : cands) set.add_at(cand.llr_addr, cand.e, cand.mask);
     }
     cands = set.cands;
     sw.post_search(set.finish(16), false);
-    const BusyWindow window = run_and_watch(bench, sw, 3000000);
+    const BusyWindow window = run_and_watch(bench, sw, 4000000);
     uint32_t busy = 0, jobs = 0;
     for (int e = 0; e < bench.engines; e++) {
       busy += window.busy[e];
       jobs += window.jobs[e];
+      early[pass] += window.early[e];
     }
-    point_per_job[pass] = jobs ? static_cast<double>(busy) / jobs : 0;
+    bench.check_eq("decode jobs of the measurement set", cands.size(), jobs, "noise-only set at " + point_name);
+    per_job[pass] = jobs ? static_cast<double>(busy) / jobs : 0;
   }
-  const double point_ratio = point_per_job[1] > 0 ? point_per_job[0] / point_per_job[1] : 1.0;
-  report_figure("noise-only decode time against full, operating point, limit 1280 (%)", 100.0 * point_ratio,
-                "<= 70", point_ratio <= 0.70);
+
+  std::string label = point_name;
+  label[0] = 'P';
+  label += ", N";
+  for (int e : sizes) label += " " + std::to_string(shm::construct(40, e).g.N);
+  const double ratio = per_job[1] > 0 ? per_job[0] / per_job[1] : 1.0;
+  report_figure("noise-only mean decode, early exit, " + label + " (cycles)", per_job[0], "(info)", true);
+  report_figure("noise-only mean decode, full, " + label + " (cycles)", per_job[1], "(info)", true);
+  report_figure("noise-only early exits, " + label, early[0], "(info)", true);
+  report_figure("noise-only decode time against full, " + label + " (%)", 100.0 * ratio, "<= 70",
+                per_job[1] > 0 && ratio <= 0.70);
   sw.check_end();
 }
+
+}  // namespace
+
+// one test per point, so that a known miss names its point
+SHM_TEST(perf_noise_p1, 4000000) { measure_noise(bench, "p1", {864}, 24); }
+SHM_TEST(perf_noise_p2, 4000000) { measure_noise(bench, "p2", {864}, 24); }
+SHM_TEST(perf_noise_p3, 4000000) { measure_noise(bench, "p3", {108, 216, 432}, 8); }
 
 }  // namespace shm_tb

@@ -1,0 +1,107 @@
+# =============================================================================
+# regress.mk
+# Unit and top-level tests over many seeds
+# =============================================================================
+
+REGRESS_SEEDS   ?= $(shell seq 2 21)
+REGRESS_DIR     := $(BUILD_DIR)/regress
+REGRESS_UNITS   ?= $(UNIT_TESTS)
+REGRESS_HARNESS ?= $(HARNESS_TESTS)
+REGRESS_TIMEOUT ?= 1800
+
+# Seed first, so that an interrupted run leaves whole seeds behind.
+REGRESS_RESULTS := $(foreach seed,$(REGRESS_SEEDS), \
+                     $(foreach test,$(REGRESS_UNITS),$(REGRESS_DIR)/unit/$(test)/seed$(seed).result) \
+                     $(foreach build,$(HARNESS_BUILDS), \
+                       $(foreach test,$(REGRESS_HARNESS), \
+                         $(REGRESS_DIR)/harness/$(build)/$(test)/seed$(seed).result)))
+
+# Seeds that failed here and run in make test on their own seed until they pass,
+# as unit/<unit>-b<build>/seed<N> or harness/<build>/<test>/seed<N>
+REGRESS_PINNED  := unit/regs-b1/seed4 unit/regs-b1/seed6 unit/regs-b1/seed9 unit/regs-b1/seed16 \
+                   unit/regs-b0/seed12 unit/regs-b0/seed13 \
+                   harness/large/enable_clear/seed11 harness/small/enable_clear/seed18 \
+                   $(foreach build,large small,$(foreach seed,3 5 11 14 16, \
+                     harness/$(build)/uci_queue/seed$(seed)))
+REGRESS_PINNED_RESULTS := $(addprefix $(REGRESS_DIR)/,$(addsuffix .result,$(REGRESS_PINNED)))
+
+REGRESS_HARNESS_BIN := $(foreach build,$(HARNESS_BUILDS),$(HARNESS_OUT)/$(build)/shm_harness) \
+                       $(HARNESS_VECTORS)/dci_al8_al16.txt $(HARNESS_VECTORS)/pbch_frames.txt
+
+.PHONY: regress pinned-seeds
+
+ifneq ($(strip $(REGRESS_PINNED)),)
+test: pinned-seeds
+endif
+
+# -----------------------------------------------------------------------------
+# Unit testbenches: built once, run once per seed
+# -----------------------------------------------------------------------------
+
+$(REGRESS_DIR)/unit/%/build.ok: $(wildcard rtl/*/*.sv rtl/*/*.f dv/unit/*/*)
+	@mkdir -p $(@D)
+	@unit=$(firstword $(subst -b, ,$*)); build=$(lastword $(subst -b, ,$*)); \
+	$(VERILATOR) $(VERILATOR_SIM) -f dv/unit/$$unit/tb.f --top tb_$$unit -GBUILD=$$build \
+	  --Mdir $(@D) > $(@D)/build.log 2>&1 || { echo "regress: $* does not build, see $(@D)/build.log"; exit 1; }
+	@touch $@
+
+# each unit run waits for its own binary only
+$(foreach result,$(filter $(REGRESS_DIR)/unit/%,$(REGRESS_RESULTS) $(REGRESS_PINNED_RESULTS)), \
+  $(eval $(result): $(dir $(result))build.ok))
+
+# Same rule as make test: exit 0, a line PASS and no line starting with FAIL.
+$(REGRESS_DIR)/unit/%.result: FORCE
+	@test=$(patsubst %/,%,$(dir $*)); seed=$(subst seed,,$(notdir $*)); unit=$${test%-b*}; \
+	log=$(REGRESS_DIR)/unit/$*.log; \
+	if ! timeout $(UNIT_TIMEOUT) $(REGRESS_DIR)/unit/$$test/Vtb_$$unit +verilator+rand+reset+2 \
+	     +verilator+seed+$$seed > $$log 2>&1; then \
+	  result="FAIL (exit status or time-out, see $$log)"; \
+	elif ! grep -qx 'PASS' $$log || grep -q '^FAIL' $$log; then \
+	  result="FAIL (no PASS line, see $$log)"; \
+	else \
+	  result=PASS; \
+	fi; \
+	echo "$$result" > $@; echo "regress: $$test seed $$seed $$result"
+
+# -----------------------------------------------------------------------------
+# Top-level tests: each build, test and seed on its own
+# -----------------------------------------------------------------------------
+
+$(REGRESS_DIR)/harness/%.result: $(REGRESS_HARNESS_BIN) FORCE
+	@mkdir -p $(@D)
+	@set -- $(subst /, ,$*); build=$$1; test=$$2; seed=$${3#seed}; log=$(REGRESS_DIR)/harness/$*.log; \
+	timeout $(REGRESS_TIMEOUT) $(HARNESS_OUT)/$$build/shm_harness --test $$test --seed $$seed \
+	  --vectors $(HARNESS_VECTORS) +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; rc=$$?; \
+	if [ $$rc = 0 ] && grep -q "^PASS $$test\$$" $$log; then result=PASS; \
+	else result="FAIL (exit status $$rc, see $$log)"; fi; \
+	echo "$$result" > $@; echo "regress: $$build $$test seed $$seed $$result"
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+
+# A failure is known when dv/known_failing.txt names the test alone, for one build
+# (<test>:<build>, <unit>-b<build>) or for one seed (<name>@<seed>). A known
+# failure is reported, but does not fail the target.
+define regress_summary
+	@known_list=$$(grep -v '^#' $(KNOWN_FAILING) | awk '{print $$1}'); \
+	passed=0; known=0; failed=0; \
+	for result in $(1); do \
+	  set -- $$(echo $${result#$(REGRESS_DIR)/} | tr / ' '); \
+	  if [ "$$1" = unit ]; then name=$$2; alias=$${2%-b*}; seed=$${3%.result}; \
+	  else name=$$3; alias=$$3:$$2; seed=$${4%.result}; fi; \
+	  seed=$${seed#seed}; \
+	  if [ "$$(cat $$result)" = PASS ]; then passed=$$((passed + 1)); \
+	  elif echo "$$known_list" | grep -qx -e "$$name" -e "$$alias" -e "$$name@$$seed" -e "$$alias@$$seed"; then \
+	    known=$$((known + 1)); echo "  KNOWN $$1 $$2 $$3 $${4:-} $$(cat $$result)"; \
+	  else failed=$$((failed + 1)); echo "  FAIL  $$1 $$2 $$3 $${4:-} $$(cat $$result)"; fi; \
+	done; \
+	echo "$(2): $$passed passed, $$known known failures, $$failed failed"; \
+	[ $$failed = 0 ]
+endef
+
+regress: $(REGRESS_RESULTS)
+	$(call regress_summary,$(REGRESS_RESULTS),regress on seeds $(firstword $(REGRESS_SEEDS)) to $(lastword $(REGRESS_SEEDS)))
+
+pinned-seeds: $(REGRESS_PINNED_RESULTS)
+	$(call regress_summary,$(REGRESS_PINNED_RESULTS),fixed-seed runs from the regression)

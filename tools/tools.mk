@@ -38,3 +38,35 @@ endef
 define sim_run
 $(SIM_TOOL) sim -f $(2) --top $(1) -G BUILD=$(3) --seed $(4) > $(5) 2>&1
 endef
+
+# =============================================================================
+# Layout, equivalence and netlist simulation
+# =============================================================================
+
+# $(call pnr_synth,TOP,CFG,FILELIST,OUTDIR,MACROS)
+define pnr_synth
+SHM_MACROS="$(5)" bash tools/pnr_synth.sh $(1) "$(2)" $(3) $(4)
+endef
+
+# $(call pnr_flow,LAYOUT,TOP,WORKDIR,MACROS,CORES)
+# The stock flow with the router as its OpenROAD; the netlist and SDC of the
+# synthesis step are taken as made (-o), so the flow starts at floorplan.
+define pnr_flow
+bash tools/pnr_flow.sh $(1) $(2) $(3) "$(4)" $(5)
+endef
+
+# $(call pnr_equiv,TOP,CFG,FILELIST,NETLIST,RUNDIR,MACROS)
+define pnr_equiv
+SHM_MACROS="$(6)" bash tools/pnr_equiv.sh $(1) "$(2)" $(3) $(4) $(5)
+endef
+
+# $(call gate_verilate,ARGS,LOG): a netlist testbench built as by Verilator
+define gate_verilate
+$(SIM_TOOL) verilate $(1) > $(2) 2>&1
+endef
+
+# $(call gate_sim_run,TOP,FILELIST,LOG): four states from unknown, cell
+# timing off
+define gate_sim_run
+$(SIM_TOOL) sim -f $(2) --top $(1) -nospecify --seed 1 > $(3) 2>&1
+endef

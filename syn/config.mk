@@ -1,43 +1,40 @@
 # =============================================================================
 # config.mk
-# OpenROAD flow settings for shm_top on ASAP7
+# OpenROAD flow settings of the Shumen-SCL layouts on ASAP7
 # =============================================================================
 
-SHM_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-SHM_BUILD ?= 0
+SHM_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SHM_LAYOUT ?= regs
+SHM_TOP    ?= shm_regs
 
 export PLATFORM         = asap7
-export DESIGN_NAME      = shm_syn_top
-export DESIGN_NICKNAME  = shm_top_b$(SHM_BUILD)
+export DESIGN_NAME      = $(SHM_TOP)
+export DESIGN_NICKNAME  = $(SHM_LAYOUT)
 
 # =============================================================================
 # Sources
 # =============================================================================
 
-# file lists may include others with -f
-SHM_SOURCES := $(shell cd $(SHM_ROOT) && bash -c 'expand() { while read -r word list; do \
-                 if [ "$$word" = -f ]; then expand < "$$list"; elif [ -n "$$word" ]; then echo "$$word"; fi; \
-                 done; }; expand < syn/syn.f')
-
-export VERILOG_FILES        = $(addprefix $(SHM_ROOT)/,$(SHM_SOURCES))
-export VERILOG_DEFINES      = -DSHM_ASAP7_MACROS
+# The netlist comes from synthesis, so the flow reads no RTL.
+export SYNTH_NETLIST_FILES ?= $(WORK_HOME)/syn/$(SHM_TOP).v
+export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
 export SDC_FILE             = $(SHM_ROOT)/syn/constraints.sdc
-export SYNTH_NETLIST_FILES ?= $(SHM_ROOT)/build/synth/b$(SHM_BUILD)/shm_syn_top.v
 
 # =============================================================================
 # Macros
 # =============================================================================
 
-SHM_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
-             fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
-             fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
-             fakeram7_2048x39
+SHM_MACROS ?=
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(SHM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(SHM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
 export MACRO_PLACE_HALO = 2 2
+
+ifneq ($(strip $(SHM_MACROS)),)
+export MACRO_PLACEMENT_TCL = $(SHM_ROOT)/syn/pnr_macros.tcl
+endif
 
 # =============================================================================
 # Corners
@@ -52,5 +49,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # =============================================================================
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.60
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+
+# =============================================================================
+# Timing repair
+# =============================================================================
+
+# Repair aims past zero because extraction after detailed routing moves
+# slack by a few picoseconds against the global-route estimate.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN  = 10
+
+# =============================================================================
+# Hooks
+# =============================================================================
+
+# Reset release is timed from the clock tree on.
+export PRE_CTS_TCL           = $(SHM_ROOT)/syn/pnr_reset.tcl
+export POST_FINAL_REPORT_TCL = $(SHM_ROOT)/syn/pnr_final.tcl

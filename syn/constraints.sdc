@@ -1,6 +1,6 @@
 # =============================================================================
 # constraints.sdc
-# Clock and port timing of shm_top at 400 MHz
+# Clock and port timing of every layout at 400 MHz
 # =============================================================================
 
 # ASAP7 libraries count time in picoseconds.
@@ -15,7 +15,11 @@ set out_delay_min  0
 # =============================================================================
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Hold compares launch and capture on the same edge, so jitter drops out and
+# only skew variation beyond the propagated tree is left to cover.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold  20 [get_clocks clk]
 
 # =============================================================================
 # Ports
@@ -30,6 +34,7 @@ set_output_delay -clock clk -min $out_delay_min [all_outputs]
 
 set_load 2 [all_outputs]
 
-# The reset net reaches every flop unbuffered before placement, so only the
-# data pins are timed and the reset port is left out.
+# The reset net reaches every flop unbuffered until placement buffers it, so
+# only the data pins are timed before then. syn/pnr_reset.tcl takes this back
+# ahead of the clock tree, and reset release is timed from there on.
 set_false_path -from [get_ports rst_ni]

@@ -4,10 +4,13 @@
 # Draw RTL lines and faults for the mutant table
 # =============================================================================
 #
-# Usage: dv/mutants/draw.sh [-n COUNT] [-s SEED] [-t TEST] FILE...
+# Usage: dv/mutants/draw.sh [-c] [-p] [-n COUNT] [-s SEED] [-t TEST] FILE...
 #
 # Lines are drawn once with shuf from a fixed random source, half of them on
-# control logic where the files allow it. Each drawn line gets the first
+# control logic where the files allow it. With -c only the lines changed
+# since the table was last committed are drawn, in the working tree, and
+# every line of a file that git does not track yet. -p prints the rows and
+# leaves the table as it is. Each drawn line gets the first
 # fault of the operator list, taken in turn from the row's id, that applies
 # to it. Rows are appended to mutants.csv. TEST defaults to the unit test of
 # the file's folder at build 0 (rtl/dma/x.sv gives dma-b0).
@@ -19,9 +22,13 @@ table=$here/mutants.csv
 count=10
 seed=shumen
 test_name=
+changed=0
+print_only=0
 
-while getopts "n:s:t:" option; do
+while getopts "cpn:s:t:" option; do
   case $option in
+    c) changed=1 ;;
+    p) print_only=1 ;;
     n) count=$OPTARG ;;
     s) seed=$OPTARG ;;
     t) test_name=$OPTARG ;;
@@ -46,10 +53,31 @@ random_source() {
 # Candidate lines
 # =============================================================================
 
+# the lines that -c keeps, one number a line in $work/<n>.lines
+table_commit=$(git log -1 --format=%H -- dv/mutants/mutants.csv)
+index=0
+for file in "$@"; do
+  index=$((index + 1))
+  if ((changed == 0)); then
+    seq 1 "$(wc -l < "$file")" > "$work/$index.lines"
+  elif ! git ls-files --error-unmatch "$file" > /dev/null 2>&1; then
+    seq 1 "$(wc -l < "$file")" > "$work/$index.lines"
+  else
+    git diff -U0 "$table_commit" -- "$file" \
+      | sed -n 's/^@@ -[0-9,]* +\([0-9]*\)\(,\([0-9]*\)\)\? @@.*/\1 \3/p' \
+      | awk '{ count = ($2 == "") ? 1 : $2; for (n = $1; n < $1 + count; n++) print n }' \
+      > "$work/$index.lines"
+  fi
+done
+
 # file<TAB>line<TAB>class for every line that holds logic, outside the
 # assertion blocks
+index=0
 for file in "$@"; do
-  awk -v file="$file" '
+  index=$((index + 1))
+  awk -v file="$file" -v keep="$work/$index.lines" '
+    BEGIN { while ((getline entry < keep) > 0) kept[entry] = 1 }
+    !(FNR in kept)       { if ($0 ~ /^`ifndef SYNTHESIS/) skip = 1; if ($0 ~ /^`endif/) skip = 0; next }
     /^`ifndef SYNTHESIS/ { skip = 1 }
     /^`endif/            { skip = 0; next }
     skip                 { next }
@@ -83,12 +111,13 @@ head -n $((count * 3)) "$work/ordered" > "$work/drawn"
 # ids continue after the highest one, also when rows have left the table
 next_id=$(grep -v '^#' "$table" | tail -n +2 | cut -d, -f1 | sed 's/^m0*//; s/^$/0/' | sort -n | tail -n 1)
 next_id=$((${next_id:--1} + 1))
-python3 - "$work/drawn" "$table" "$next_id" "$test_name" "$count" << 'PYTHON'
+python3 - "$work/drawn" "$table" "$next_id" "$test_name" "$count" "$print_only" << 'PYTHON'
 import csv
 import re
 import sys
 
 drawn, table, next_id, test_name, count = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4], int(sys.argv[5])
+print_only = sys.argv[6] == "1"
 
 # fixed operator list: (name, pattern, replacement)
 operators = [
@@ -148,8 +177,9 @@ with open(drawn) as handle:
                      test_name or f"{unit}-b0"])
         next_id += 1
 
-with open(table, "a", newline="") as handle:
-    csv.writer(handle, lineterminator="\n").writerows(rows)
+if not print_only:
+    with open(table, "a", newline="") as handle:
+        csv.writer(handle, lineterminator="\n").writerows(rows)
 for row in rows:
     print(",".join(row))
 PYTHON

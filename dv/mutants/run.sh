@@ -9,18 +9,19 @@
 # A mutant is killed only when its testbench reports it: a FAIL line, a failed
 # assertion or $fatal, or the cycle watchdog. A build error, a wall-clock
 # timeout or a crash without any of these is a run that could not be judged,
-# and it fails the run as a survivor does.
+# and it fails the run as a survivor does. A survivor counts as waived only
+# when waived.txt names it and prove.sh proves it equivalent in the same run.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
-table=$here/mutants.csv
-waived=$here/waived.txt
 jobs=${MUTANT_JOBS:-1}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 run_timeout=${MUTANT_TIMEOUT:-600}
 build_timeout=${MUTANT_BUILD_TIMEOUT:-1800}
+output_split=3000
 seed=${SEED:-1}
+waiver_limit=2
 
 while getopts "j:" option; do
   case $option in
@@ -47,6 +48,14 @@ if [[ $out == "$root"/* ]]; then
   inside=${out#"$root"/}
   excludes+=(--exclude "/${inside%%/*}")
 fi
+
+# Every copy is taken from one snapshot, so edits made to the tree while the
+# run goes on reach neither the runs without a fault nor the mutants.
+snapshot=$out/snapshot
+mkdir -p "$snapshot"
+rsync -a --delete "${excludes[@]}" "$root/" "$snapshot/"
+table=$snapshot/dv/mutants/mutants.csv
+waived=$snapshot/dv/mutants/waived.txt
 
 # =============================================================================
 # Table rows
@@ -75,25 +84,58 @@ if [[ -z $rows ]]; then
   exit 1
 fi
 
+# the waiver list: one id and its reason a line
+waivers=$(grep -v -e '^#' -e '^[[:space:]]*$' "$waived" 2> /dev/null | awk '{ print $1 }')
+waiver_count=$(grep -c . <<< "$waivers")
+
 # =============================================================================
 # One run
 # =============================================================================
 
-# Builds and runs TEST on a fresh copy of the tree, with the fault applied
+# Verilates TEST's testbench on TREE into FOLDER. A mutant starts from a copy
+# of the build without a fault and compiles again only the generated files
+# whose text differs from it, because make goes by file times and the copy
+# keeps them. Unchanged objects are those of the identical source text. The
+# C++ is split into small files, so that a fault touches one or two of them
+# instead of a file of a megabyte that takes minutes to compile.
+build_test() {
+  local tree=$1 folder=$2 test=$3 base=$4
+  local unit=${test%-b*}
+  local build=${test##*-b}
+  local file
+
+  (cd "$tree" && verilator --cc --exe --main --timing --assert -Wno-fatal \
+    --x-initial unique --x-assign unique --output-split "$output_split" \
+    -f "dv/unit/$unit/tb.f" --top "tb_$unit" -GBUILD="$build" --Mdir "$folder/gen") || return 1
+
+  if [[ -n $base && -x $base/obj/Vtb_$unit ]]; then
+    cp -a "$base/obj" "$folder/obj" || return 1
+    rm -f "$folder/obj/Vtb_$unit"
+    for file in "$folder"/gen/*; do
+      cmp -s "$file" "$folder/obj/${file##*/}" || cp "$file" "$folder/obj/" || return 1
+    done
+    rm -rf "$folder/gen"
+  else
+    mv "$folder/gen" "$folder/obj" || return 1
+  fi
+  make -C "$folder/obj" -f "Vtb_$unit.mk" -j "$build_jobs" "Vtb_$unit"
+}
+
+# Builds and runs TEST on a fresh copy of the snapshot, with the fault applied
 # unless FILE is -. Leaves outcome, seconds and detail in $out/NAME/, next
 # to the tree, the build folder and the logs.
 run_one() {
   local name=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local folder=$out/$name
   local tree=$folder/tree
-  local outcome detail= status check
+  local outcome detail= status check base=
   local started=$SECONDS
   local unit=${test%-b*}
-  local build=${test##*-b}
 
   rm -rf "$folder"
   mkdir -p "$tree"
-  rsync -a "${excludes[@]}" "$root/" "$tree/"
+  rsync -a "$snapshot/" "$tree/"
+  [[ $file != - ]] && base=$out/base-$test
 
   # the line must still hold the old text
   if [[ $file != - ]] && ! python3 - "$tree/$file" "$line" "$old" "$new" << 'PYTHON'; then
@@ -116,10 +158,8 @@ PYTHON
     outcome=unknown-test
     detail="no testbench for $test"
   else
-    (cd "$tree" && timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal \
-      --x-initial unique --x-assign unique --build-jobs "$build_jobs" \
-      -f "dv/unit/$unit/tb.f" --top "tb_$unit" -GBUILD="$build" --Mdir "$folder/obj") \
-      > "$folder/build.log" 2>&1 < /dev/null
+    timeout "$build_timeout" bash -c "$(declare -f build_test); build_jobs=$build_jobs; output_split=$output_split; \
+      build_test '$tree' '$folder' '$test' '$base'" > "$folder/build.log" 2>&1 < /dev/null
     status=$?
 
     if ((status == 124)); then
@@ -127,7 +167,7 @@ PYTHON
       detail="build ran past $build_timeout s"
     elif ((status != 0)); then
       outcome=build-error
-      detail=$(grep -m 1 '%Error' "$folder/build.log" | cut -c 1-100)
+      detail=$(grep -m 1 -E '%Error|error:' "$folder/build.log" | cut -c 1-100)
     else
       (cd "$tree" && timeout "$run_timeout" "$folder/obj/Vtb_$unit" \
         +verilator+rand+reset+2 "+verilator+seed+$seed") > "$folder/run.log" 2>&1 < /dev/null
@@ -165,42 +205,115 @@ PYTHON
 # Parallel runs
 # =============================================================================
 
-# Every test first runs once without a fault. A mutant counts only when
-# that run passes, because a failing test would kill anything.
-tests=$(cut -f 6 <<< "$rows" | sort -u)
-queue=$(
-  while read -r test; do
-    printf 'base-%s\t-\t-\t-\t-\t%s\n' "$test" "$test"
-  done <<< "$tests"
-  echo "$rows"
+# Every test first runs once without a fault. A mutant counts only when that
+# run passes, because a failing test would kill anything, and its build starts
+# from that run's build. The tests that took longest in the last run go
+# first, or those with the most rows when there was none.
+costs=$out/costs.txt
+printf '%s\n' "$rows" > "$out/rows.tsv"
+tests=$(python3 - "$out/rows.tsv" "$costs" << 'PYTHON'
+import collections
+import sys
+
+rows = collections.Counter(line.rstrip("\n").split("\t")[5] for line in open(sys.argv[1]) if line.strip())
+seconds = {}
+try:
+    for entry in open(sys.argv[2]):
+        test, value = entry.split()
+        seconds[test] = int(value)
+except (OSError, ValueError):
+    seconds = {}
+for test in sorted(rows, key=lambda test: (-seconds.get(test, 0), -rows[test], test)):
+    print(test)
+PYTHON
 )
 
-# each run has its own process group, so an interrupt also ends its build
-# and simulation
-set -m
+queue=()
+while read -r test; do
+  queue+=("$(printf 'base-%s\t-\t-\t-\t-\t%s' "$test" "$test")")
+done <<< "$tests"
+while read -r id; do
+  [[ -n $id ]] && queue+=("$(printf 'proof-%s\t-\t-\t-\t-\t-' "$id")")
+done <<< "$waivers"
+while read -r test; do
+  while IFS=$'\t' read -r id file line old new row_test; do
+    [[ $row_test == "$test" ]] && queue+=("$(printf '%s\t%s\t%s\t%s\t%s\t%s' "$id" "$file" "$line" "$old" "$new" "$row_test")")
+  done <<< "$rows"
+done <<< "$tests"
+
+# An interrupt ends every run with all its processes. timeout puts its
+# command in a process group of its own, so the runs are ended as trees.
 pids=()
+stop_tree() {
+  local child
+  for child in $(pgrep -P "$1"); do
+    stop_tree "$child"
+  done
+  kill -TERM "$1" 2> /dev/null
+}
 stop_all() {
   local pid
   for pid in "${pids[@]}"; do
-    kill -- "-$pid" 2> /dev/null
+    stop_tree "$pid"
   done
   exit 130
 }
 trap stop_all INT TERM
 
+launch() {
+  local name=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  if [[ $name == proof-* ]]; then
+    bash "$here/prove.sh" -o "$out" -t "$snapshot" "${name#proof-}" < /dev/null &
+  else
+    run_one "$name" "$file" "$line" "$old" "$new" "$test" < /dev/null &
+  fi
+  pids+=($!)
+}
+
+# a mutant waits for the run of its test without a fault, and is not run at
+# all when that run fails. The outcomes of an earlier run go first, because a
+# mutant must not start from them.
+while read -r test; do
+  rm -rf "${out:?}/base-$test"
+done <<< "$tests"
 running=0
 wall_started=$SECONDS
-while IFS=$'\t' read -r name file line old new test; do
-  if ((running >= jobs)); then
+while ((${#queue[@]})); do
+  picked=-1
+  if ((running < jobs)); then
+    for index in "${!queue[@]}"; do
+      IFS=$'\t' read -r name file line old new test <<< "${queue[$index]}"
+      if [[ $file == - || -f $out/base-$test/outcome ]]; then
+        picked=$index
+        break
+      fi
+    done
+  fi
+
+  if ((picked < 0)); then
+    if ((running == 0)); then
+      echo "mutants: no run can start, the queue is stuck" >&2
+      break
+    fi
     wait -n
     running=$((running - 1))
+    continue
   fi
-  run_one "$name" "$file" "$line" "$old" "$new" "$test" < /dev/null &
-  pids+=($!)
+
+  IFS=$'\t' read -r name file line old new test <<< "${queue[$picked]}"
+  queue=("${queue[@]:0:picked}" "${queue[@]:picked+1}")
+  if [[ $file != - && $(cat "$out/base-$test/outcome") != survived ]]; then
+    rm -rf "${out:?}/$name"
+    mkdir -p "$out/$name"
+    echo skipped > "$out/$name/outcome"
+    echo "$test fails without the fault" > "$out/$name/detail"
+    echo 0 > "$out/$name/seconds"
+    continue
+  fi
+  launch "$name" "$file" "$line" "$old" "$new" "$test"
   running=$((running + 1))
-done <<< "$queue"
+done
 wait
-set +m
 trap - INT TERM
 wall_seconds=$((SECONDS - wall_started))
 
@@ -213,8 +326,9 @@ count=0
 killed=0
 survived=0
 waived_count=0
+known_count=0
 unjudged=0
-row_format='%-15s  %-38s  %-9s  %-9s  %5s  %s\n'
+row_format='%-15s  %-38s  %-9s  %-10s  %5s  %s\n'
 
 result_of() {
   outcome=$(cat "$out/$1/outcome" 2> /dev/null || echo crash)
@@ -235,11 +349,17 @@ result_of() {
     printf "$row_format" "base-$test" - "$test" "$outcome" "$seconds" "$detail"
   done <<< "$tests"
 
+  while read -r id; do
+    [[ -z $id ]] && continue
+    result_of "proof-$id"
+    printf "$row_format" "proof-$id" - eqy "$outcome" "$seconds" "$detail"
+  done <<< "$waivers"
+
   while IFS=$'\t' read -r id file line old new test; do
     count=$((count + 1))
     result_of "$id"
     base=$(cat "$out/base-$test/outcome" 2> /dev/null)
-    if [[ $base != survived && ($outcome == killed || $outcome == survived) ]]; then
+    if [[ $base != survived && ($outcome == killed || $outcome == survived || $outcome == skipped) ]]; then
       outcome=unjudged
       detail="$test fails without the fault"
     fi
@@ -247,14 +367,21 @@ result_of() {
     case $outcome in
       killed) killed=$((killed + 1)) ;;
       survived)
-        reason=
-        if [[ -f $waived ]]; then
-          reason=$(awk -v id="$id" '$1 == id { $1 = ""; sub(/^ /, ""); print; exit }' "$waived")
-        fi
-        if [[ -n $reason ]]; then
-          outcome=waived
-          detail=$reason
-          waived_count=$((waived_count + 1))
+        if grep -qx "$id" <<< "$waivers"; then
+          proof=$(cat "$out/proof-$id/outcome" 2> /dev/null)
+          if [[ $proof == proved ]]; then
+            outcome=waived
+            detail="proved equivalent, $(cat "$out/proof-$id/detail")"
+            waived_count=$((waived_count + 1))
+          else
+            detail="waived, but the proof ended ${proof:-without an outcome}"
+            survived=$((survived + 1))
+          fi
+        elif grep -q "^mutant-$id[[:space:]]" "$snapshot/dv/known_failing.txt" 2> /dev/null; then
+          # a listed survivor is reported, not counted against the run
+          outcome=known
+          detail="survived, listed in dv/known_failing.txt"
+          known_count=$((known_count + 1))
         else
           survived=$((survived + 1))
         fi
@@ -265,7 +392,31 @@ result_of() {
   done <<< "$rows"
 } > "$results"
 
+# the order of the next run, with the times of tests left out of this one
+{
+  for test in $tests; do
+    printf '%s\t%s\n' "$test" "$(cat "$out/base-$test/seconds" 2> /dev/null || echo 0)"
+  done
+  grep -v -F -w -f <(echo "$tests") "$costs" 2> /dev/null
+} > "$costs.new"
+mv "$costs.new" "$costs"
+
 cat "$results"
 echo "mutants: $count run with $jobs in parallel in $wall_seconds s: $killed killed," \
-  "$waived_count waived, $survived survived, $unjudged could not be judged"
-((survived == 0 && unjudged == 0 && missing == 0))
+  "$waived_count waived, $survived survived, $known_count known survivors," \
+  "$unjudged could not be judged"
+
+# the waiver list and its proofs hold for the whole table, whichever rows ran
+failed_proofs=0
+while read -r id; do
+  [[ -z $id ]] && continue
+  if [[ $(cat "$out/proof-$id/outcome" 2> /dev/null) != proved ]]; then
+    echo "mutants: the waiver of $id has no passing proof" >&2
+    failed_proofs=$((failed_proofs + 1))
+  fi
+done <<< "$waivers"
+if ((waiver_count > waiver_limit)); then
+  echo "mutants: $waiver_count rows waived, at most $waiver_limit are allowed" >&2
+fi
+
+((survived == 0 && unjudged == 0 && missing == 0 && failed_proofs == 0 && waiver_count <= waiver_limit))

@@ -68,6 +68,24 @@ $(BUILD_DIR)/lint/slang-b%.ok: FORCE
 	  || { cat $(@D)/slang-b$*.log; echo "lint: slang failed on build $*"; exit 1; }
 	@touch $@
 
+# The unit testbenches get the same -Wall check. Their waivers sit in the
+# testbench files, each with its reason.
+LINT_TB_UNITS := common cons dma enc encout regs rrec scl search
+LINT_TB_STAMPS := $(foreach unit,$(LINT_TB_UNITS),$(foreach build,$(BUILDS),\
+                    $(BUILD_DIR)/lint/tb-$(unit)-b$(build).ok))
+
+lint: $(LINT_TB_STAMPS)
+
+$(BUILD_DIR)/lint/tb-%.ok: FORCE
+	@mkdir -p $(@D)
+	@rm -f $@
+	@unit=$(firstword $(subst -b, ,$*)); build=$(lastword $(subst -b, ,$*)); \
+	echo "lint: Verilator -Wall, testbench $$unit, build $$build"; \
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f dv/unit/$$unit/tb.f --top-module tb_$$unit \
+	  -GBUILD=$$build > $(@D)/tb-$*.log 2>&1 \
+	  || { cat $(@D)/tb-$*.log; echo "lint: Verilator failed on testbench $$unit, build $$build"; exit 1; }
+	@touch $@
+
 # =============================================================================
 # Tests
 # =============================================================================
@@ -119,9 +137,26 @@ test: unit-tests header-check model-test harness-test
 -include dv/model/model.mk
 -include dv/harness/harness.mk
 
+# Coverage, formal proofs, seed regression and layout keep their rules beside
+# their inputs.
+-include dv/cover/cover.mk
+-include dv/formal/formal.mk
+-include dv/regress.mk
+-include syn/pnr.mk
+
 ifeq ($(wildcard dv/model/model.mk),)
 model-test:
 	@echo "test: dv/model/model.mk is missing, model-test cannot run"; exit 1
+endif
+
+ifeq ($(wildcard dv/cover/cover.mk),)
+coverage:
+	@echo "coverage: dv/cover/cover.mk is missing, coverage cannot run"; exit 1
+endif
+
+ifeq ($(wildcard dv/formal/formal.mk),)
+formal:
+	@echo "formal: dv/formal/formal.mk is missing, formal cannot run"; exit 1
 endif
 
 ifeq ($(wildcard dv/harness/harness.mk),)

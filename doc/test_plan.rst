@@ -52,8 +52,11 @@ search       Directed and random search sets against a scoreboard written
              hit-write sinks, duplicates, skips, sizes 6 and 10, overflow,
              LLR and table errors, two sets in flight, reset in mid-traffic,
              PBCH jobs alone and beside sets, ring priority at the decode
-             queue, PBCH records field by field, and aborts of either ring
-             with jobs queued, in engines and in the window
+             queue, PBCH records field by field, aborts of either ring
+             with jobs queued, in engines and in the window, and aborts of
+             either ring held open for 4,000 cycles by stalled write
+             responses while the other ring's jobs take the freed slots and
+             tags, each slot freed within 2 x engines + 1 cycles of its kill
 rrec         Independent model of specification section 6.2 in all three
              modes, saturation at E = 8,192, unaligned addresses, DMA errors,
              back-to-back requests for every engine and slot, several reads
@@ -70,8 +73,13 @@ scl          Random jobs of every list size and N against the model's
              bit, all paths failed, the list-2 wrong-signed CRC-bit frame,
              noise-only K = 56 at list 8 without a limit, N and list size
              changing between slots, LLR error, PBCH blocks from py3gpp,
-             results held back while the next job runs, and kills while
-             decoding (at nine points), while filling and with a result held
+             results held back while the next job runs, kills while
+             decoding (at nine points), while filling and with a result held,
+             and an early-exit sweep over N 64 to 512, every list size and
+             limits 0, 40, 600 and 65,535, each frame decoded with EE_DIS set
+             and clear: every sort's smallest metric, all-failed flag and
+             decision to stop against the model, the stop point, and the
+             same hit, RNTI, payload and metric either way
 sclsmoke     Noiseless round trips at every list size and N, padding, LLR
              error, noise-only misses, reset in mid-decode, cycle count
 enc          shm_enc with the real shm_cons against a bit-serial reference
@@ -159,16 +167,91 @@ abort_search          Abort of the search ring with candidates decoding and
 abort_random          Aborts at random cycles with long read stalls outstanding,
                       restart and new sets on the same ring
 abort_corners         Abort of an idle ring, of the PBCH ring, of the
-                      maintenance ring with a FENCE waiting, and a FENCE waiting
-                      on an aborted ring
-abort_llr_error       LLR read error on one ring while the other rings proceed
+                      maintenance ring with a FENCE waiting, a FENCE waiting
+                      on an aborted ring, and a descriptor read held over the
+                      ABORT write, once clean and once ending in SLVERR
+abort_llr_error       LLR read error on one ring while the other rings proceed,
+                      then aborts of the search ring with an LLR error in flight
+abort_hold_other_ring Abort of the PBCH ring held open by a stalled descriptor
+                      read while two sets of 48 mixed candidates decode on the
+                      search ring, every engine busy at least 90% from the ABORT
+                      write to the last decode
+ee_search_p2          Sets of hidden DCIs under two RNTIs and noise at point
+                      p2 (N = 512), records bit-exact, a DCI found wherever the
+                      model finds it, counter increments per set
+ee_search_p3          Sets of hidden DCIs under four RNTIs and noise at point
+                      p3 (N = 128, 256 and 512), every hidden DCI found
+ee_pbch               Coded and noise-only PBCH blocks at p2 and p3, EARLY_EXIT
+                      of every result record against the model, both values
+                      seen
+ee_counters           ENG_JOBS and ENG_EARLY increments per set and per PBCH
+                      group against the model's decodes and early exits, at
+                      every point with early exit on and with EE_DIS
+ee_dis_invariance     One set and four PBCH blocks per point, run with early
+                      exit and again with EE_DIS: completion fields, hit
+                      records and PBCH records equal apart from EARLY_EXIT
+ee_limit_edge         Single-candidate sets at every list size and N = 128 to
+                      512 with the limit at the found path's final metric (a
+                      hit) and one below it (no hit), with early exit and with
+                      EE_DIS
+cover_abort_stages    Aborts of rings 1, 0 and 2 swept over the life of PBCH,
+                      search and UCI jobs on a bus without stalls, cycle by
+                      cycle ahead of the result write and through UCI fetch,
+                      CRC, transform and output with a second job queued
+cover_abort_maint     Abort of ring 3 with a FENCE waiting on a disabled ring,
+                      and NOP reads met unread and in flight
+cover_desc_errors     Unmapped engine counter reads, then descriptor read
+                      errors on rings 0, 1 and 2, each ring restarted and a
+                      job completed after it
 perf_cycles           Cycles per candidate, N = 512, K = 164, list 8
-perf_busy             Engine busy fraction over 48 mixed candidates
+perf_busy             Engine busy fraction over 48 mixed candidates, hidden
+                      DCIs and noise at p3 with its limit, every DCI found
 perf_busy_lat150      The same with a fixed read latency of 150 cycles
-perf_noise            Noise-only decode time against the full decode, at the
-                      harness's metric limit and at the accuracy operating point
+perf_noise_p1         Noise-only decode time with early exit against EE_DIS on
+                      the same candidates at p1 (N = 512), against 70%
+perf_noise_p2         The same at p2 (N = 512)
+perf_noise_p3         The same over the p3 mix (N = 128, 256 and 512)
 perf_uci              UCI cycles from doorbell to completion
 ===================== ==========================================================
+
+In every abort test the memory model logs each AR with its cycle, ID, address
+and length, and the cycle and response of each R beat. From this log the test
+tells, for every descriptor of the aborted ring, whether its read was issued
+and whether all of its data returned before the ABORT write was taken. A
+descriptor whose read returned without error before the write must complete
+with COOKIE_VALID 1 and its cookie, either with the model's record or with
+ABORTED. Every other descriptor must complete with ABORTED, COOKIE_VALID 0 and
+a zero cookie. The records must cover every open index once, in ring order.
+The specification does not order a last R beat taken in the same cycle as the
+ABORT write, so either cookie is accepted there and the case is counted in the
+test's log. ``abort_llr_error`` completes most of its jobs without an abort,
+and those records are compared with the model bit for bit.
+
+The busy threshold of ``abort_hold_other_ring`` is derived from the
+sustained-rate target of 92%, which holds from the first start to the last
+finish. The test's window opens at the ABORT write instead, when the slots of
+the stopped PBCH jobs are empty, so every engine makes one refill that the
+target's window does not contain. A refill is one construction (at most 110
+cycles) and one LLR fetch with rate recovery, about 400 cycles in all, or 2% of
+the roughly 20,000 cycles that 96 candidates take on two engines. The
+threshold is therefore 90% on every engine, in both builds. The sets use the
+harness's metric limit of 160 at 6 dB rather than point p3, so that the figure
+depends on the abort and not on the early-exit setting. The stalled read is
+a descriptor read on ID 0, so the search ring's LLR reads do not queue behind
+it, and the test checks that RING_STAT.ABORTING is still set when the stall is
+released.
+
+The points p1, p2 and p3 and their metric limits are the generated settings of
+dv/model/shm_ee_settings.h, written by ``make accuracy``. Point p1 is the 1%
+block-error point of ``make accuracy`` at N = 512 (K = 64, E = 864, list 8,
+LLR scale 8), p2 is p1 plus 3 dB, and p3 is the sustained-rate mix at 6 dB and
+scale 2 (E = 108, 216 and 432, A = 40). Noise-only candidates are random bits
+through the same demodulator model at the point's SNR and scale.
+
+A figure with a numeric target fails its test when it misses, and the log then
+holds the figure and a FAIL line. A figure whose target is in parentheses is
+reported only. A known miss is listed in dv/known_failing.txt with its figure
+and reason, so that it still runs and is reported.
 
 4. Model checks
 ===============
@@ -177,11 +260,478 @@ perf_uci              UCI cycles from doorbell to completion
 aggregation level 8 and 16 vector, the floating-point list-1 min-sum decoder
 against py3gpp's decoder on 200 noisy frames, the fixed-point list-1 decisions
 against the SC recursion, noiseless round trips at every list size, that early
-exit never changes a result, and the erasure-channel bound. It checks the UCI
+exit never changes a result and stops where a replay of the single-limit rule
+on the full decode's sorts stops (limits 0, 1 and 65,535 among them), and the
+erasure-channel bound. It checks the UCI
 encoder model against py3gpp's CRC6 and CRC11, polar transform at N = 1,024
 and repetition bit selection, and the stages py3gpp lacks (puncturing,
 shortening, parity-check bits, segmentation, the coded-bit interleaver) against
 the 38.212 text only. It checks the PBCH model against py3gpp's BCH encoder and
 decoder, and the abort record rules on constructed cases. ``make accuracy``
-(outside CI) compares the fixed-point and floating-point list-8 decoders at
-N = 512, without a metric limit and with limits of 160, 1,024 and 1,280.
+(outside CI) finds point p1, searches the prescribed limit of each point over
+DCI sizes and list sizes, and compares the fixed-point list-8 decoder, with
+early exit off and at each setting, against the floating-point list-8 decoder
+at N = 512 for K = 64 and K = 164. ``make ee-study`` (outside CI) compares
+early-exit rules on noise-only candidates and reports figures only.
+
+5. Seed regression
+==================
+
+``make regress`` runs outside CI. It runs every unit testbench and every
+top-level test of ``make test`` on both builds with seeds 2 to 21
+(``REGRESS_SEEDS``), one run for each test, build and seed. The perf tests are
+left out, because they are measurements on seed 1. A unit testbench takes its
+seed through ``+verilator+seed``. The harness takes it through ``--seed`` and
+``+verilator+seed``, so the stimulus and the random initial state both change.
+A run passes under the rules of ``make test``. A run that exceeds its
+wall-clock limit (``UNIT_TIMEOUT`` for a unit testbench, ``REGRESS_TIMEOUT``
+for a top-level test) fails. Runs are queued seed by seed, and logs and
+results are kept in ``$(BUILD_DIR)/regress``. A failure of a test listed in
+dv/known_failing.txt is reported but does not fail the target. A run that
+fails is added to ``REGRESS_PINNED`` in dv/regress.mk, so that ``make test``
+runs it again on its own seed (target ``pinned-seeds``), and it is listed in
+dv/known_failing.txt as ``<name>@<seed>`` until it passes.
+
+6. Formal proofs
+================
+
+``make formal`` proves properties of four blocks with SymbiYosys at reduced
+sizes and runs the same properties as concurrent assertions in the simulator.
+The harnesses in dv/formal instantiate the RTL unchanged, with the sizes set
+through the configuration struct, and state their properties as immediate
+assertions, because the prover's front end takes no SVA sequences. The RTL is
+read with ``SYNTHESIS`` defined, so its own assertion blocks are left out of
+the proofs. A k-induction proof also proves the invariants that its induction
+step needs, which are written in the harness next to the property.
+
+A task passes only when its log ends with ``DONE (PASS, rc=0)`` within
+``FORMAL_LIMIT`` (900 s). A failed, undecided or timed-out task, a missing log,
+.sby file or harness, and a missing prover or solver fail the target. A task
+listed in dv/known_failing.txt is run and reported, but does not fail it.
+
+6.1 Proofs
+----------
+
+The proofs are listed in the table below. A bounded proof (BMC) holds for
+every trace of the given number of cycles from reset. A cover task shows that
+the harness reaches the case named, so that the proof is not vacuous.
+
+======================= ============================== ====================== ================================================
+Task                    Design and size                Engine and depth       Properties
+======================= ============================== ====================== ================================================
+formal-llr:prove        shm_scl_ctrl and shm_scl_llr,  k-induction, depth 12  A write reaches no bank that another live path
+                        2 f/g elements per path, N =   (smtbmc, Yices),       points to. A live path reads the rows that its
+                        32, 8 paths, RAM stages 3 and  unbounded              own line of paths wrote last. The crossbar uses
+                        4                                                     the stage that was read.
+formal-llr:cover        as above                       cover, depth 40        A live path reads the tracked rows through a
+                                                                              pointer copied from another path.
+formal-ring:job         shm_regs_ring, PBCH ring       k-induction, depth 8,  Records leave in ring order, one descriptor
+                                                       unbounded              index after the other, never more than four
+                                                                              behind CONS.
+formal-ring:maint       shm_regs_ring, maintenance     k-induction, depth 8,  As above, with NOP and FENCE descriptors.
+                        ring                           unbounded
+formal-ring:cover_job   PBCH ring                      cover, depth 30        An ABORTED record taken as the third record, and
+                                                                              a result arriving under an abort.
+formal-ring:cover_maint maintenance ring               cover, depth 30        An ABORTED record taken as the third record, and
+                                                                              a FENCE closing.
+formal-progress:job     shm_regs_ring, PBCH ring, with BMC, depth 44 (abc     The oldest descriptor in the tracker closes
+                        the latencies of section 6.2   bmc3)                  within 36 cycles, under aborts, read errors and
+                                                                              NOPs.
+formal-progress:maint   shm_regs_ring, maintenance     BMC, depth 44 (abc     As above, with FENCE descriptors.
+                        ring                           bmc3)
+formal-progress:cover   PBCH ring                      cover, depth 30        A record taken under an abort as the third
+                                                                              record.
+formal-window:order     shm_search_window, 4 entries,  k-induction, depth 6,  Entries retire in allocation order, each once
+                        2 engines                      unbounded              and only while live.
+formal-window:outcome   as above                       BMC, depth 14 (abc     A search entry retires with exactly one retire
+                                                       bmc3)                  record, with a hit only after its engine
+                                                                              returned a hit and no LLR error of its set
+                                                                              retired before it, and with an LLR error only
+                                                                              after its engine returned one. A flushed
+                                                                              (duplicate or skipped) entry is never decoded
+                                                                              and writes no record.
+formal-dma:bursts       shm_dma_rd, 4 clients,         BMC, depth 16 (abc     At most read_bursts bursts between the AR
+                        read_bursts = 2                bmc3)                  handshake and the last R beat. No burst crosses
+                                                                              a 4 KB boundary.
+formal-dma:delivery     as above                       BMC, depth 12 (abc     Every response beat of a client carries the tag
+                                                       bmc3)                  of its oldest open request and bytes of that
+                                                                              client's R beats only, and a request closes
+                                                                              once.
+======================= ============================== ====================== ================================================
+
+6.2 Assumptions
+---------------
+
+Each assumption below is written in its harness with the reason that it holds
+in the shipped design.
+
+* Lazy copy: the sorter is replaced by free parents and a free next live set,
+  with the rule that a surviving path has a live parent, because the sorter's
+  candidates are valid only for live paths. A job starts only after an idle
+  cycle, because the engine registers its start. N is 32. The metric limit is
+  zero, because an exit by the limit takes the same step as an exit with all
+  paths failed, which the free CRC input gives at every sort. Leaf roles,
+  selection and kills are free.
+* Job tracker: a grant answers a request, and each descriptor read returns
+  four beats to its own open slot, where the two slots may interleave. A unit
+  holds a job from its hand-over to its result, drops it only under an abort of
+  the ring, and reports the ring busy while it holds it. Results carry the
+  ring's number, and records are taken only when offered. Producer index,
+  ring size, enable, abort requests, descriptor contents, read errors and
+  FENCE indices are free.
+* Tracker progress: the environment answers within fixed latencies. A grant
+  comes within one cycle of a request, beats come in grant order (the
+  descriptor reads share one AXI ID) with at most one idle cycle between them,
+  a job is taken within one cycle, a result comes at least every third cycle
+  while a unit holds a job, a record is taken within one cycle, and busy_i is
+  low from the third cycle of an abort. The other rings are idle and complete,
+  so that every FENCE is met. The bound of 36 cycles holds for these latencies
+  only.
+* Reorder window: entries are allocated only into room, launched or flushed
+  once while live and not done, and released only while held. An engine
+  answers only a launched tag that it was not told to drop, and two engines
+  never hold one tag. A set starts in a context only when none of its entries
+  is left, and is marked failed when its LLR error retires, as the search unit
+  does. Aborts, room, write handshakes and engine results are otherwise free.
+* DMA read path: the AXI slave keeps each ID in order and interleaves IDs
+  freely, with random AR stalls and response codes. Every request has a length.
+  Each client numbers its requests in their tags, which the DMA only carries.
+
+6.3 Simulator copies
+--------------------
+
+The properties are also written as concurrent assertions at the end of the
+modules, as listed below. ``make formal`` runs the unit testbenches scl, regs,
+search and dma on both builds in the event-driven simulator (the same runs as
+``make sim-test``), and a failed assertion fails the run. The tracker's
+progress bound and the window's outcome checks have no copy, because the bound
+holds only for the latencies of the harness and the outcome needs the
+harness's record of each result. The search testbench compares the window's
+records with its scoreboard (section 2).
+
+============== ======================================================== ==========
+Proof          Assertions                                               Testbench
+============== ======================================================== ==========
+Lazy copy      lazy_copy_exclusive and lazy_copy_lineage (shm_scl_llr), scl
+               survivor_of_live_path (shm_sort) for the assumption on
+               the sorter
+Tracker order  completes_in_ring_order, done_index_steps and cons_bound regs
+               (shm_regs_ring)
+Window order   live_from_head and retire_of_live (shm_search_window)    search
+DMA bursts     outstanding_bound and ar_in_page (shm_dma_rd)            dma
+DMA delivery   push_has_room (shm_dma_rd_align)                         dma
+============== ======================================================== ==========
+
+6.4 Results and limits
+----------------------
+
+Every task passes. The run time of each task is printed in the summary of
+``make formal``. The whole target, with its eight simulation runs, took 3
+minutes 0 seconds and 4 minutes 27 seconds in two runs at ``-j2``
+(``FORMAL_SBY_JOBS=1``) on the development machine, which other jobs shared.
+
+The realignment FIFO of each DMA read client has one place more than the burst
+limit. An entry is popped one cycle after the last burst of its request
+retires, so in that cycle a client can hold one entry more than it has bursts
+open. With the FIFO only as deep as the limit, formal-dma:delivery fails at
+step 11: the request whose first burst issues in that cycle is not queued, its
+data goes out under the next request's tag, and it never closes.
+
+The proofs have the following limits.
+
+* The lazy-copy proof covers N = 32 with two elements per path, so two RAM
+  stages, and takes the sorter and the feeder as free inputs. The flop stages
+  and the channel stage are outside the pointer table and are not checked.
+* The reorder window is proved with 4 entries and the DMA with two bursts in
+  flight, against 16 and eight in the shipped builds.
+* The window's outcome and both DMA tasks are bounded at the depths given.
+  The delivery task stops at depth 12, because a further cycle takes minutes.
+* The tracker's progress bound holds for the latencies of section 6.2 and
+  depth 44 only. The window and the DMA have no progress proof.
+
+
+7. Deliberate test bugs
+=======================
+
+``make mutants`` runs the deliberate test bugs of dv/mutants/mutants.csv. Each
+row is a one-line fault, given as the line's old and new text and the test
+that must catch it. The faults are applied to copies of the tree under
+``$(BUILD_DIR)/mutants`` and are never built into the design. The lines are
+drawn with shuf from a fixed random source by dv/mutants/draw.sh, half of
+them on control logic, and each line takes its fault from a fixed list of
+operators. Later draws only add rows, with ids that continue after the
+highest. A row leaves the table only when it does not build or its line is
+gone. dv/mutants/follow.sh moves a row with its line when edits above the line
+move it or change only its spacing.
+
+A mutant is killed when its test prints a FAIL line, fails an assertion or
+calls ``$fatal``, or when the test's cycle watchdog ends it. A build error, a
+run past the wall-clock limit (``MUTANT_TIMEOUT``, 600 s) or an exit without
+any report is not a kill, and fails the target as a survivor does. Every test
+named in the table first runs without a fault in the same run, and its
+mutants count only when that run passes. A mutant's build starts from a copy
+of that build, and only the generated C++ files whose text the fault changes
+are compiled again.
+
+A survivor needs a new test that kills it or a proof that it is equivalent
+to the design. At most two rows are waived, and each is listed in
+dv/mutants/waived.txt with its reason. dv/mutants/prove.sh proves every
+waived row in the same run of ``make mutants``. It reads the row's module with
+eqy once from the tree and once from a copy with the fault applied, takes
+both to the state that one reset cycle leaves, and adds the row's own eqy
+settings from dv/mutants/proofs/. A proof that fails, is undecided, runs past
+``MUTANT_PROOF_TIMEOUT`` (1,200 s) or cannot run fails the target, and so
+does a third waiver.
+
+The two waived rows and their proofs are listed in the table below. Neither
+module has a parameter that the build selects, so each proof holds for both
+builds.
+
+====== ================= ================================ ============================================
+Row    Module            Fault                            Proof
+====== ================= ================================ ============================================
+m024   shm_rrec_fill     Reset value of s1_last_q is 1    Sequential, s1_last_q and s1_valid_q kept
+                                                          out of the matched points, induction to
+                                                          depth 4
+m034   shm_enc_out_pack  count_q + 128 for count_q - 128  Combinational, the 8-bit count wraps
+====== ================= ================================ ============================================
+
+Row m029 (reset value of the stage-2 valid of the threshold scan) shows at no
+port of the construction unit, because the unit reads the scan only after a
+start. The construction testbench checks in the hierarchy that every stage of
+the scan stays empty from reset to its first start, and this check kills it.
+
+Row m036 (default slot of the abort drop search in shm_search_dispatch)
+survives. It changes ``unhold_tag_o`` only while ``unhold_valid_o`` is low,
+and the reorder window reads the tag only together with the valid, so no test
+can kill it. dv/mutants/proofs/m036.eqy holds eqy settings for a proof over
+the whole search unit with the tag and the drop slot left out of the matched
+points, which has not passed: eqy still finds unequal partitions in the
+dispatch's busy and killed flags, not yet examined. Two rows are already
+waived, so m036 is not, and ``make mutants`` fails on it.
+
+The results of ``make mutants`` on the full table are given in the table
+below. The wall time was measured on a machine of 8 cores that other jobs kept
+at a load of 7 to 19. The longest chain is the register unit, whose testbench
+took 604 s to build and run without a fault, and whose row m017 changes a
+generated header and is compiled again in full.
+
+=============================================== ============ ===================== ================
+Figure                                          Result       Target                Make target
+=============================================== ============ ===================== ================
+Rows in the table                               40           30 or more            ``make mutants``
+Killed                                          37           every row not waived  ``make mutants``
+Waived, proved equivalent by eqy                2            at most 2             ``make mutants``
+Survived (m036)                                 1            0                     ``make mutants``
+Not judged                                      0            0                     ``make mutants``
+Wall time with ``MUTANT_JOBS=8``                849 s        (none)                ``make mutants``
+=============================================== ============ ===================== ================
+
+8. Coverage
+===========
+
+``make coverage`` measures line and branch coverage of rtl/ and the cover
+points of section 8.4. It builds every unit testbench on both builds and both
+harness builds with Verilator's line and user coverage
+(``--coverage-line --coverage-user``) and the bind modules of dv/cover, runs
+the unit testbenches and every top-level and perf test of ``make test`` on them,
+and merges the coverage files with dv/cover/cover_report.py. The bind modules
+connect to internal signals by name, so the RTL is compiled unchanged. Test
+results are judged by ``make test``. A test that fails here is reported, and
+its coverage file is still required.
+
+8.1 Counting
+------------
+
+A line is a source line of rtl/ inside a statement block that Verilator
+instruments. It is covered when a block that holds it ran in any test, build or
+instance. A branch is one arm of an ``if``, an ``else``, a case item or a
+conditional operator, and it is covered when it was taken. Every module counts
+once, however many instances and builds it has. Testbenches, the harness and
+the bind modules are not counted. The package holds types, constants and
+functions only, whose statements are counted where they are called, so it has
+no points of its own.
+
+The target is 90% of lines and 90% of branches over rtl/. The target fails
+when either total is below 90%, when a coverage file is missing or has a line
+that cannot be parsed, when an exclusion matches nothing or removes a point that
+was hit, or when a cover point has no hit or is missing from the data.
+
+8.2 Results
+-----------
+
+The figures below were measured with seed 1 by the rules of ``make coverage``
+(``cover-units``, ``cover-harness`` and the report step, run one after the
+other), over the unit testbenches and the top-level tests of both builds.
+Lines and branches are counted after the exclusions of section 8.3, and 284
+lines and 273 branch arms are left out as not counted by the simulator.
+
+======== ============= ========= ================ ========= ==============
+Unit     Lines         Lines %   Branch arms      Arms %    Make target
+======== ============= ========= ================ ========= ==============
+common   139 of 139    100.0%    81 of 81         100.0%    make coverage
+cons     468 of 468    100.0%    174 of 175       99.4%     make coverage
+dma      239 of 239    100.0%    114 of 114       100.0%    make coverage
+enc      760 of 760    100.0%    377 of 380       99.2%     make coverage
+regs     499 of 499    100.0%    289 of 289       100.0%    make coverage
+rrec     230 of 230    100.0%    87 of 87         100.0%    make coverage
+scl      694 of 694    100.0%    314 of 316       99.4%     make coverage
+search   722 of 722    100.0%    251 of 252       99.6%     make coverage
+top      4 of 4        100.0%    none             -         make coverage
+pkg      none          -         none             -         make coverage
+Total    3755 of 3755  100.0%    1687 of 1694     99.6%     make coverage
+======== ============= ========= ================ ========= ==============
+
+All 113 cover points were hit. The point ``cg_abort.abort_place.uci_queued``
+samples a UCI descriptor that waits in its prefetch slot, because the abort
+itself closes the descriptor handshake to the encoder. It was changed to this
+after the harness builds of this run, and its hit comes from
+``cover_abort_stages`` on the small build, rebuilt and run again after the
+change. Every other figure comes from the builds before it.
+
+``make coverage`` as one target was not timed, because the machine was shared
+and loaded throughout. On it, a harness build took 12 to 17 minutes and a unit
+testbench build 2 to 4 minutes, and the coverage builds ran the top-level tests
+three to five times slower than the builds of ``make test``. From these, one run
+at ``-j8`` on an idle 8-core machine is estimated at 15 to 20 minutes, most of it
+in the two harness builds. ``make test`` keeps its own builds, because the
+coverage builds would slow its tests by that factor.
+
+8.3 Exclusions
+--------------
+
+The exclusions are kept in dv/cover/exclusions, each with its reason, and are
+listed in the table below. Only code that no shipped build can execute is
+excluded.
+
+============================ ========================== ==============================================
+Code                         Files                      Reason
+============================ ========================== ==============================================
+Localparam table functions   shm_cons, shm_enc_crc,     17 functions, such as crc_columns and
+                             shm_rrec_read, shm_crc,    pick_width, evaluated in elaboration only.
+                             shm_scl_pbch, shm_ram_1rw  Nothing of them runs in simulation
+Default arms of state cases  shm_cons, shm_enc_ctrl,    Four arms. The state register is reset and
+                             shm_regs_cplw              only loaded with named states, and every
+                                                        named state has its own arm
+W burst checker              shm_dma                    Simulation only (between ifndef SYNTHESIS
+                                                        and endif), fires on a protocol fault that
+                                                        an assertion reports
+Decode cycle count caps      shm_scl                    Three arms. The counts saturate at 65,535,
+                                                        and a decode ends within a few thousand
+                                                        cycles
+============================ ========================== ==============================================
+
+The entries marked unmeasured in dv/cover/exclusions are reachable code that
+the simulator does not count. Verilator 5.052 never counts a branch arm whose
+statement returns from a function, even when it is taken, which was seen on a
+two-line function. Such arms are taken out of the figures and reported as a
+separate number by ``make coverage``. They are listed in the table below with
+the test that checks them instead.
+
+============================ ========================== ==============================================
+Code                         File                       Checked by
+============================ ========================== ==============================================
+Generated table rows         shm_cons_rom_pkg           The constructions of the cons testbench
+                                                        against the model and a 38.212 reference
+Payload masks                shm_enc_fetch              The enc testbench at every A of 12 to 25
+                                                        and unaligned payload addresses
+Zero penalty arm             shm_sort                   Every sort of the scl testbench against
+                                                        the model's trace
+Unscrambled PBCH positions   shm_scl_pbch               pbch_vectors at L_max 4, 8 and 64
+Saturation of g              shm_scl_fg                 Bit-exact results against the model's
+                                                        fixed-point decoder
+============================ ========================== ==============================================
+
+8.4 Cover points
+----------------
+
+The cover points are written as cover properties and covergroups in the bind
+modules of dv/cover and are listed in the table below. A covergroup bin is one
+point. Every point must be hit at least once over all runs.
+
+============================== =============== ==================================================
+Point                          Sampled in      Shows
+============================== =============== ==================================================
+``repeat_saturate_high``       shm_rrec_fill   Repetition combining clips a sum above +127
+``repeat_saturate_low``        shm_rrec_fill   Repetition combining clips a sum below -127
+``rnti_split_at_crc_bit``      shm_crc         Two enabled RNTIs of one live path expect
+                                               different values at a distributed CRC bit
+``kill_beside_hit``            shm_top         Every path of one engine failed in a job while
+                                               the other engine hands over a hit
+``normalize_all_max``          shm_scl         A sort subtracts a non-zero best metric in a job
+                                               whose channel LLRs all have magnitude 31 or more
+``early_exit_all_failed``      shm_scl_ctrl    Early exit because every survivor failed
+``early_exit_metric_limit``    shm_scl_ctrl    Early exit by the metric limit with a survivor
+                                               unfailed
+``cg_decode`` (24 bins)        shm_scl         Every list size, every decode N from 64 to 512
+                                               and their cross, at the job handshake (K is at
+                                               least 36, so N = 32 never occurs)
+``cg_dec_rate`` (5 bins)       shm_scl         Repetition, puncturing and shortening of decode
+                                               jobs, and each side of the switch at the nearest
+                                               E (7 E - 16 K below 7, 16 K - 7 E at most 7)
+``cg_enc_rate`` (5 bins)       shm_top         The same for encode code blocks, at the
+                                               construction request
+``cg_uci`` (4 bins)            shm_top         One block without parity-check bits, one block
+                                               with them for each value of n_PC^wm, two blocks
+                                               (two blocks never carry parity-check bits)
+``cg_status`` (23 bins)        shm_regs        Every completion status that a ring can produce,
+                                               on every ring, at the record's write response
+``cg_abort`` (24 bins)         shm_top         A ring abort starting while a job of the ring is
+                                               unread, in a descriptor read, queued, in rate
+                                               recovery, decoding, held in an engine or in the
+                                               reorder window, for UCI in payload fetch, CRC and
+                                               construction, transform or output, and for ring 3
+                                               with a FENCE waiting
+``prod_write_meets_fetch``     shm_regs        RING_PROD written in a fetch decision cycle
+``irq_clear_meets_set``        shm_regs        IRQ_STATUS cleared as hardware sets the bit
+``err_clear_meets_set``        shm_regs        ERR_STATUS cleared as hardware sets the bit
+``ring_restart_meets_error``   shm_regs        RING_STAT restart with a new descriptor error
+``cpl_restart_meets_error``    shm_regs        CPL_STAT restart with a new record write error
+``cpl_cons_meets_full``        shm_regs        CPL_CONS written while the completion ring is
+                                               full
+``read_meets_write``           shm_regs        Read and write of one register in one cycle
+``counter_read_meets_step``    shm_regs        Engine counter read as it increments
+``aw_before_w``                shm_regs_lite   AW taken before W
+``w_before_aw``                shm_regs_lite   W taken before AW
+``aw_with_w``                  shm_regs_lite   AW and W taken together
+``ctrl_en_clear_meets_read``   shm_regs        CTRL.EN cleared with a descriptor read in flight
+``ring_en_clear_meets_read``   shm_regs        RING_CTRL.EN cleared with a read of that ring in
+                                               flight
+``abort_meets_aborting``       shm_regs        RING_CTRL.ABORT written while ABORTING
+``restart_meets_aborting``     shm_regs        RING_STAT restart written while ABORTING
+``prod_write_meets_aborting``  shm_regs        RING_PROD written while ABORTING
+``fetch_priority_tie``         shm_regs_fetch  Two or more rings with a descriptor to read at
+                                               the same highest priority
+``cpl_ring_full``              shm_regs_cplw   A completion waits on a full completion ring
+``pbch_lmax_4``                shm_regs_ring   PBCH descriptor with L_max 4
+``pbch_lmax_8``                shm_regs_ring   PBCH descriptor with L_max 8
+``pbch_lmax_64``               shm_regs_ring   PBCH descriptor with L_max 64
+============================== =============== ==================================================
+
+The meeting points cover every row of specification section 3.2, the
+write-one-to-clear and restart rows once for each register.
+
+8.5 Uncovered code
+------------------
+
+The code that stays uncovered after ``make coverage`` is listed in the table
+below with its reason. ``make coverage`` writes the full list to
+``$(BUILD_DIR)/cover/uncovered.txt``.
+
+====================================== ====================================================
+Code                                   Reason
+====================================== ====================================================
+shm_cons_ilv.sv:80, else arm           Not reached. Decode and PBCH jobs use the input-bit
+                                       interleaver, and encode jobs seem to issue no
+                                       interleaver rows, which was not proved
+shm_enc_out_ilv.sv:121, then arm       Unreachable as far as read: E_r below the triangle
+                                       side T needs T(T-1)/2 < E_r < T, which no E_r of 1
+                                       or more meets. Not excluded, because not proved
+shm_enc_out_ilv.sv:316 and 323, else   Not reached. No test held the interleaver without
+                                       an advance in those two branches
+shm_search_window.sv:260, else arm     Not reached. No engine result arrived for a window
+                                       tag of an aborted ring in any test
+shm_scl.sv:518, else arm               The predicted remaining cycles reach zero before
+                                       the decode ends. Not reached
+shm_scl_ctrl.sv:224, else arm          The leaf step waits for its feed. Not reached
+====================================== ====================================================

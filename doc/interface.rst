@@ -267,7 +267,7 @@ Word   Bits     Field
 3      [7:0]    Candidate count, 1 to 64
 3      [9:8]    List size code: 0, 1, 2, 3 for lists of 1, 2, 4, 8
 3      [12]     EE_DIS, disable early exit
-3      [31:16]  Metric limit T (section 6.6), 0 disables the limit
+3      [31:16]  Metric limit, 0 disables the limit (section 6.6)
 4      [31:0]   Hit buffer address, 16-byte aligned
 5      [15:0]   Hit buffer capacity in records
 6      [31:0]   DCI sizes A0 to A3 in bytes 0 to 3, each 1 to 140, 0 if unused
@@ -291,7 +291,7 @@ Word   Bits     Field
 2      [31:0]   LLR address, any byte alignment
 3      [9:8]    List size code: 0, 1, 2, 3 for lists of 1, 2, 4, 8
 3      [12]     EE_DIS, disable early exit
-3      [31:16]  Metric limit T (section 6.6), 0 disables the limit
+3      [31:16]  Metric limit, 0 disables the limit (section 6.6)
 4      [13:0]   E, the number of LLRs, 864
 5      [9:0]    Cell identity N_ID, 0 to 1,007
 5      [23:16]  L_max, 4, 8 or 64

@@ -9,8 +9,6 @@ module tb_sclsmoke
     parameter int BUILD = 0
 );
 
-  timeunit 1ns; timeprecision 1ps;
-
   localparam shm_cfg_t CFG = (BUILD == 0) ? SHM_CFG_LARGE : SHM_CFG_SMALL;
   localparam int TableN = 992 + 164;
   localparam string TablePath = "dv/tests/cases/sclsmoke_tables.hex";
@@ -32,7 +30,10 @@ module tb_sclsmoke
   logic            res_valid;
   logic            res_ready;
   shm_dec_result_t res;
+  // only the slot flags of the status are checked here
+  /* verilator lint_off UNUSEDSIGNAL */
   shm_eng_status_t status;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
     clk = 1'b0;
@@ -132,7 +133,7 @@ module tb_sclsmoke
 
     // the k most reliable positions carry c'
     foreach (info[i]) info[i] = 1'b0;
-    for (int i = n - k; i < n; i++) info[tables[order_base(n_log)+i]] = 1'b1;
+    for (int i = n - k; i < n; i++) info[9'(tables[order_base(n_log)+i])] = 1'b1;
 
     // input-bit interleaver for this K
     kk = 0;
@@ -164,7 +165,7 @@ module tb_sclsmoke
     end
     for (int i = 0; i < n; i++) begin
       if (info[i]) begin
-        pos       = f.pi[kk];
+        pos       = int'(f.pi[kk]);
         u[i]      = c[pos];
         f.role[i] = (pos >= a && pos < a_pad) ? SHM_ROLE_KZERO : SHM_ROLE_INFO;
         kk++;
@@ -191,6 +192,9 @@ module tb_sclsmoke
   // Port drivers
   // ===========================================================================
 
+  // The list size code and the RNTI index are ints for the callers, and the
+  // result's cycle count is not checked.
+  /* verilator lint_off UNUSEDSIGNAL */
   task automatic send_job(input logic slot, input frame_t f, input int list_log,
                           input logic [3:0] rnti_en, input logic [3:0][15:0] rntis,
                           input logic ee_dis, input logic [15:0] limit, input logic [3:0] tag);
@@ -307,6 +311,7 @@ module tb_sclsmoke
       $display("ok    %s: %0d cycles", name, r.cycles);
     end
   endtask
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Tests
@@ -424,7 +429,7 @@ module tb_sclsmoke
     early  = 0;
     for (int i = 0; i < 12; i++) begin
       build_frame(f, 7 + (i % 3), 40, 40, rntis[0], 1'b0, 0);
-      send_job(1'(i), f, 3, 4'b1111, rntis, 1'b0, (i % 2) ? 16'd300 : 16'd0, 4'(i));
+      send_job(1'(i), f, 3, 4'b1111, rntis, 1'b0, (i % 2 != 0) ? 16'd300 : 16'd0, 4'(i));
       send_rows(1'(i), f, 1'b0);
       get_result(r);
       if (r.status == SHM_DEC_MISS) misses++;

@@ -221,7 +221,10 @@ in one cycle
 Counter read and increment in one cycle         The read returns the value before the increment.
 AW before W, W before AW, both together         The same write. B follows the later of the two.
 CTRL.EN or RING_CTRL.EN cleared with a fetch    The fetch completes and its descriptor is
-in flight                                       processed. No further fetch starts.
+in flight                                       processed. A fetch is in flight when its AR was
+                                                raised in or before the cycle after the one in
+                                                which the write is accepted. No descriptor AR
+                                                of the ring is raised later.
 RING_CTRL.ABORT write while RING_STAT.ABORTING  The second abort is ignored. The other fields
 is set                                          of the write are taken.
 RING_STAT restart (STOPPED written 1) while     Ignored. The ring stops when the abort ends.
@@ -532,15 +535,72 @@ failing index. The record therefore does not depend on engine or bus timing.
 When several conditions apply to a set, the status is READ_ERR before WRITE_ERR
 before OVERFLOW.
 
-5.6 PBCH and UCI jobs
----------------------
+5.6 Decode queue and dispatch
+-----------------------------
 
-A PBCH descriptor becomes one decode job (section 6.7). It enters the decode
-queue beside the jobs of the search sets. The queue offers the oldest job of
-each ring, and the job of the ring with the higher RING_CTRL.PRIO is dispatched
-first, rings of equal priority alternating. PBCH jobs and search-set jobs retire
-together in the order in which they entered the queue. The result record is
-written when the job retires, and the completion follows its write response.
+Search-set jobs and PBCH jobs share one decode queue and one reorder window of
+16 jobs. A search-set job enters the queue when it is expanded (section 5.4). A
+PBCH descriptor becomes one decode job (section 6.7), which enters the queue
+beside the search-set jobs. Jobs retire in the order in which they entered the
+queue, whatever the order in which they are decoded. Hit records are written
+when their jobs retire, in expansion order (section 5.4). A PBCH result record
+is written when its job retires, and the completion follows its write
+response.
+
+A job is dispatched when rate recovery takes it. Rate recovery then reads the
+job's LLRs into a buffer of its own and recovers them there, before any engine
+slot is given to the job. The buffers are listed in the table below.
+
+============================= ============= =============
+Item                          Large build   Small build
+============================= ============= =============
+LLR buffers (B)               5             3
+Expanded search jobs waiting  8             8
+for dispatch, at most
+============================= ============= =============
+
+Dispatched jobs are given engine slots in the order of dispatch, each as soon
+as a slot is free. The slot goes to an idle engine if there is one, otherwise
+to the engine with fewer occupied slots, otherwise to the engine whose decode
+is predicted to end first. The job's construction starts when it gets its slot,
+and its LLRs are written from the buffer into the slot at the same time. The
+slot is ready when both are complete.
+
+The dispatch order follows the rules below.
+
+* Among the search-set jobs that have been expanded and not yet dispatched, the
+  job with the largest N goes first, and of jobs with equal N the one expanded
+  first.
+* PBCH jobs are dispatched in ring order.
+* The search-set job chosen by the first rule and the oldest PBCH job are
+  offered together. The job of the ring with the higher RING_CTRL.PRIO goes
+  first, and rings of equal priority alternate.
+
+Which engine decodes a job is free, and so is the split of ENG_JOBS and
+ENG_EARLY between the engines. How far dispatch runs ahead of expansion
+depends on engine and bus timing, so the order of the LLR reads is fixed only
+within the jobs waiting at one time. Dispatch order never changes a record.
+
+When a search set has an LLR read error, jobs of the set that come before the
+failing job in expansion order are dispatched and decoded as usual, also when
+the failing job was dispatched first, and their hits are written. Jobs that
+come after it and are not dispatched when its result reaches the search unit
+are never dispatched (section 6.6).
+
+The feed is sized so that an engine does not wait for a slot at the sustained
+rate. A slot that is freed when its decode ends has the whole decode of the
+engine's other slot to become ready. With the job's LLRs already in a buffer,
+it is ready max(T_c, N / 16 + 4) cycles after it is given, where T_c is the
+construction time (27 cycles at N 128, 51 at N 512), against a shortest
+noise-only decode at P3 of about 60 cycles at N 128. A buffer is held for
+L + ceil(E / 16) + N / 16 + 10 cycles at a read latency of L cycles, so B
+buffers give one job every (L + ceil(E / 16) + N / 16 + 10) / B cycles. At L of
+150 and the P3 mix (E of 108 to 432), that is one job every 35 to 44 cycles in
+the large build, against one every 65 cycles that two engines need when both
+decode noise-only N 128 candidates (about 130 cycles each). A third slot per
+engine would hold 7,168 bits of roles, interleaver and channel LLRs in each
+engine and would still need more buffers in rate recovery, while each added
+buffer holds 4,096 bits, so the buffers were chosen.
 
 A UCI descriptor becomes one encode job (section 7). The block encodes one or two
 code blocks and writes the coded bits, and the completion follows the last write
@@ -550,8 +610,10 @@ response. Encode jobs use neither the engines nor the decode queue.
 --------------
 
 Writing 1 to RING_CTRL.ABORT starts an abort of the ring and sets
-RING_STAT.ABORTING. The ring starts no descriptor read after the cycle in which
-the write is taken. The block removes
+RING_STAT.ABORTING. No descriptor AR of the ring is raised later than the cycle
+after the one in which the write is accepted. An AR raised by then is held until
+it is accepted, as AXI requires, and is a descriptor read in flight (table
+below). The block removes
 every job of the ring from the search unit, the decode queue, rate recovery,
 construction, the engines and the encoder, and an engine decoding such a job
 stops at once. The block then waits until every AXI read and write that it has
@@ -580,7 +642,12 @@ An engine slot and a reorder-window entry that held a job of an aborted decode
 ring are given to the other decode ring as soon as the engine has dropped the
 job, not when the abort ends. The engine drops a job that was decoding, waiting
 in a loaded slot or holding its result in the first cycle of the abort, the
-first in which RING_STAT.ABORTING is set. A job whose construction rows or LLRs
+first in which RING_STAT.ABORTING is set. A held result is not withdrawn. It is
+marked aborted and stays offered until the search unit takes it, which the
+search unit does within two cycles per engine, and the search unit discards it.
+A dispatched job that has no slot yet is dropped in the first cycle of the
+abort. Its buffer in rate recovery is freed when its LLR read has returned,
+and its window entry is given back within B cycles, one entry a cycle. A job whose construction rows or LLRs
 were still being loaded is dropped in the cycle after the last of them reaches
 its slot, because construction and rate recovery always finish a slot, and an
 LLR read issued before the abort is answered first. The slot is free for a job
@@ -736,15 +803,17 @@ stopped early, in the cycle in which the search unit takes the job's result.
 The search unit takes one result a cycle, from the engines in turn. A job whose
 LLR read failed is not decoded. The engine to which it was dispatched returns an
 LLR error for it and counts it in ENG_JOBS. A result that an engine still holds
-in the first cycle of an abort of its ring is dropped (section 5.7) and counted
-in neither counter, also when its decode had finished. For a decode that ends
+in the first cycle of an abort of its ring is marked aborted, taken and
+discarded by the search unit (section 5.7), and counted in neither counter,
+also when its decode had finished. For a decode that ends
 close to the ABORT write, whether the result is taken first depends on engine
 timing, so whether it is counted is free.
 
-After an LLR read error in a search set, the jobs of the set that were already
-dispatched to an engine when the error reached the search unit are decoded, with
-early exit as set, and counted, although their results are discarded (section
-5.5). Later jobs of the set are neither dispatched nor counted. How many jobs
+After an LLR read error in a search set, the jobs of the set that come after
+the failing job in expansion order and were already dispatched when its result
+reached the search unit are decoded, with early exit as set, and counted,
+although their results are discarded (section 5.5). Later jobs of the set that
+were not yet dispatched are neither dispatched nor counted. How many jobs
 are dispatched ahead depends on engine and bus timing, so the sums of ENG_JOBS
 and ENG_EARLY over such a set are free.
 

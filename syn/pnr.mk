@@ -42,7 +42,7 @@ PNR_CFG_enc    := shm_pkg::SHM_CFG_LARGE
 PNR_TOP_scl    := shm_scl
 PNR_CFG_scl    := '{num_engines: 1, fg_per_path: 2, num_paths: 8, dec_n_log_max: 9, \
                     enc_n_log_max: 10, e_max: 8192, read_bursts: 8, write_bursts: 8, \
-                    reorder_depth: 16, ring_jobs: 4}
+                    reorder_depth: 16, ring_jobs: 4, llr_buffers: 3}
 PNR_MACROS_scl := fakeregfile_128x64
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_LAYOUTS))

@@ -32,7 +32,8 @@ module shm_fv_dma
       read_bursts:   2,
       write_bursts:  8,
       reorder_depth: 16,
-      ring_jobs:     4
+      ring_jobs:     4,
+      llr_buffers:   3
   };
 
   localparam int unsigned Clients = SHM_RD_CLIENTS;

@@ -42,7 +42,8 @@ module shm_fv_llr
       read_bursts:   8,
       write_bursts:  8,
       reorder_depth: 16,
-      ring_jobs:     4
+      ring_jobs:     4,
+      llr_buffers:   3
   };
 
   localparam int unsigned NP = SHM_PATHS;

@@ -49,7 +49,8 @@ module shm_fv_window
       read_bursts:   8,
       write_bursts:  8,
       reorder_depth: 4,
-      ring_jobs:     4
+      ring_jobs:     4,
+      llr_buffers:   3
   };
 
   localparam int unsigned Depth = CFG.reorder_depth;

@@ -20,6 +20,7 @@ package shm_pkg;
     int unsigned write_bursts;
     int unsigned reorder_depth;
     int unsigned ring_jobs;
+    int unsigned llr_buffers;
   } shm_cfg_t;
 
   localparam shm_cfg_t SHM_CFG_LARGE = '{
@@ -32,7 +33,8 @@ package shm_pkg;
       read_bursts:   8,
       write_bursts:  8,
       reorder_depth: 16,
-      ring_jobs:     4
+      ring_jobs:     4,
+      llr_buffers:   5
   };
 
   localparam shm_cfg_t SHM_CFG_SMALL = '{
@@ -45,7 +47,8 @@ package shm_pkg;
       read_bursts:   8,
       write_bursts:  8,
       reorder_depth: 16,
-      ring_jobs:     4
+      ring_jobs:     4,
+      llr_buffers:   3
   };
 
   // ===========================================================================
@@ -258,9 +261,10 @@ package shm_pkg;
     shm_dec_job_t job;
   } shm_slot_job_t;
 
-  // engine result
+  // engine result; an aborted one is taken and discarded by the search unit
   typedef struct packed {
     logic [SHM_WIN_W-1:0]   tag;
+    logic                   aborted;
     shm_dec_status_e        status;
     logic                   early_exit;
     logic [1:0]             rnti_idx;
@@ -316,15 +320,22 @@ package shm_pkg;
     logic                                        last;
   } shm_cons_wr_t;
 
+  // LLR prefetch of a dispatched job, ahead of its slot
   typedef struct packed {
     logic [SHM_RING_W-1:0]  ring;
-    logic [SHM_ENG_W-1:0]   engine;
-    logic                   slot;
     logic [SHM_ADDR_W-1:0]  llr_addr;
     logic [SHM_E_W-1:0]     e;
     logic [SHM_N_LOG_W-1:0] n_log;
     shm_rm_mode_e           rm_mode;
   } shm_rrec_req_t;
+
+  // Slot of the oldest prefetched job that is neither bound nor dropped. A
+  // prefetched job of a ring is dropped, while unbound, in every cycle in
+  // which that ring's abort is high, and is never bound in such a cycle.
+  typedef struct packed {
+    logic [SHM_ENG_W-1:0]   engine;
+    logic                   slot;
+  } shm_rrec_bind_t;
 
   // channel LLR row into a slot, natural order
   typedef struct packed {

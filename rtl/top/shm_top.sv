@@ -87,6 +87,9 @@ module shm_top
   logic            rrec_req_valid;
   logic            rrec_req_ready;
   shm_rrec_req_t   rrec_req;
+  logic            rrec_bind_valid;
+  logic            rrec_bind_ready;
+  shm_rrec_bind_t  rrec_bind;
   logic            llr_wr_valid;
   shm_llr_wr_t     llr_wr;
 
@@ -222,6 +225,9 @@ module shm_top
       .rrec_req_valid_o   (rrec_req_valid),
       .rrec_req_ready_i   (rrec_req_ready),
       .rrec_req_o         (rrec_req),
+      .rrec_bind_valid_o  (rrec_bind_valid),
+      .rrec_bind_ready_i  (rrec_bind_ready),
+      .rrec_bind_o        (rrec_bind),
       .res_valid_i        (res_valid),
       .res_ready_o        (res_ready),
       .res_i              (res),
@@ -254,6 +260,9 @@ module shm_top
       .req_valid_i       (rrec_req_valid),
       .req_ready_o       (rrec_req_ready),
       .req_i             (rrec_req),
+      .bind_valid_i      (rrec_bind_valid),
+      .bind_ready_o      (rrec_bind_ready),
+      .bind_i            (rrec_bind),
       .llr_rd_req_valid_o(rd_req_valid[SHM_RD_LLR]),
       .llr_rd_req_ready_i(rd_req_ready[SHM_RD_LLR]),
       .llr_rd_req_o      (rd_req[SHM_RD_LLR]),

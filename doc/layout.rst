@@ -23,11 +23,9 @@ The search unit is laid out whole at 49,000 cells, because the only field that
 shrinks it (``reorder_depth``) also shortens its critical path through the
 reorder window. The encoder is laid out whole at 124,000 cells, because no
 field of ``shm_cfg_t`` reduces it without removing a feature. The engine is
-laid out at a reduced size with two f/g elements per path in place of 8 or
-32. Its eight paths, its pipeline stages and the width of every element are
-those of both builds, and its stage memories map onto register-file macros
-as in the small build. shm_top was not laid out, because at the reduced engine
-size it is still about 380,000 cells.
+laid out whole at 154,000 cells as the small build ships it, engine 0 with its
+sort and CRC units, and its two stage memories on 24 register-file macros.
+shm_top was not laid out, because the small build holds about 423,000 cells.
 
 The layouts and their configurations are listed in the table below. Fields
 that are not named have the values of the build given.
@@ -41,8 +39,8 @@ cons        shm_cons     SHM_CFG_LARGE                                    whole
 rrec        shm_rrec     SHM_CFG_SMALL (one engine)                       whole
 search      shm_search   SHM_CFG_LARGE                                    whole
 enc         shm_enc      SHM_CFG_LARGE                                    whole
-scl         shm_scl      SHM_CFG_SMALL with ``fg_per_path`` 2, engine 0,  reduced
-                         with shm_sort and shm_crc
+scl         shm_scl      SHM_CFG_SMALL, engine 0, with shm_sort and       whole
+                         shm_crc
 =========== ============ ================================================ ===========
 
 2. Flow settings
@@ -63,16 +61,29 @@ Corners                       WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
                               25 C), both signed off
 Core utilization              40%, placement density 0.60
 Repair margins                20 ps setup, 10 ps hold
-Macros                        ``fakeregfile_128x64`` in the engine layout,
-                              with a halo of 2 um by 2 um, in one row near
-                              the bottom edge (``syn/pnr_macros.tcl``)
+Macros                        24 ``fakeregfile_32x46`` in the engine
+                              layout, in two columns at the left and right
+                              core edges, with a halo of 2 um
+                              (``syn/pnr_macros.tcl``)
 Routing layers                M2 to M7 (platform default)
 ============================= ===============================================
 
-The four register-file macros of the engine are placed by
-``syn/pnr_macros.tcl`` rather than by the macro placer. Their pins lie on the
-left edge, 0.02 um from the macro's own M4 power straps. The script puts them
-in one row, 40 um apart, with every pin edge facing open core area.
+The register-file macros of the engine are placed by ``syn/pnr_macros.tcl``
+rather than by the macro placer. The 12 macros of the lower stage memory form
+a column at the left core edge, mirrored so that their pins face right, and
+the 12 of the upper stage memory a column at the right core edge with their
+pins facing left. Each column spreads its macros over the core height at a
+pitch of 19.44 um, and the back of each column lies one halo from the core
+edge. The power straps of each macro are connected to the M5 stripes of the
+power grid that cross it.
+
+The macro pins are 24 nm deep on M4. The macro's own M4 power straps begin
+72 nm further in, which is the spacing that wide M4 metal needs. The M4 pad
+of a via from M5 is 46 nm long, so a via placed on the centre of a pin ends
+11 nm inside the macro and breaks that spacing. The script therefore places
+every macro with its pins on M4 tracks, its origin on a row boundary, and an
+M5 track where the pad of a via ends flush with the inner end of the pins. A via on that track stays within the pin, and the next
+M5 track inward is too far in for its via to reach a pin.
 
 3. Constraints
 ==============
@@ -121,6 +132,7 @@ cons        22,767    25,762   3,049      42.9%        0     0          proved
 rrec        39,204    45,211   6,018      43.4%        0     0          proved
 search      49,345    65,610   8,524      47.1%        0     0          proved
 enc         123,521   150,879  20,258     44.6%        0     0          proved
+scl         153,975   200,727  27,876     46.3%        0     0          proved
 =========== ========= ======== ========== ============ ===== ========== =============
 
 (1) The strict check of dma gave no answer. Its reference holds unknown
@@ -139,22 +151,32 @@ cons        1,063.3 / 0.0    46.9 / 0.0     1,353.1 / 0.0    11.1 / 0.0
 rrec        995.7 / 0.0      54.7 / 0.0     1,340.8 / 0.0    13.0 / 0.0
 search      720.9 / 0.0      54.2 / 0.0     1,134.8 / 0.0    11.6 / 0.0
 enc         593.8 / 0.0      45.1 / 0.0     1,168.9 / 0.0    9.6 / 0.0
+scl         382.3 / 0.0      42.5 / 0.0     1,260.9 / 0.0    8.8 / 0.0
 =========== ================ ============== ================ ==============
 
 The synthesis cell counts are those of the layout's own synthesis run. The
 difference to the routed count is mostly hold buffers at BC and the taps.
 
-The engine layout (scl, 107,581 cells in synthesis) does not close, and it
-has no sign-off figures. In each of four runs, detailed routing left between
-321 and 419 violations (spacing, end-of-line and shorts on M4 and M5), nearly
-all at the pin edge of one macro of the lower stage memory. The run with the
-macro placer's own placement left 419. The three runs with the row of
-``syn/pnr_macros.tcl``, at two positions and once with an 8 um placement
-blockage beside each pin edge, left 321, 335 and 371. Extraction refuses a
-layout with shorts, so the final report stops there, and ``make pnr`` fails
-on this layout. The router reaches the pins from M5 with vias whose M4
-enclosure ends 0.011 um inside the macro, next to its power straps. The other
-three macros of the same shape route cleanly in the same runs.
+The area and utilization of scl include its 24 macros (2,451 um2). The
+engine layout took 15 minutes on three cores, equivalence included.
+
+An earlier engine layout at a reduced size (two f/g elements per path, with
+four ``fakeregfile_128x64`` in one row at x of 50, 90, 130 and 170 um) did
+not route clean. Its four runs left 321 to 419 violations each. A rebuild of
+one of them left 335, and 329 of these were at the pin edge of the macro at
+x 90 um, the only one whose pin centres lay under an M5 track. The router
+reached 127 of its 210 pins with a via on the pin centre, whose M4 pad broke
+the spacing to the macro's straps (24 nm beyond the pins in this macro
+shape), and the M5 wires of those vias, all on the same track, shorted with
+each other. The other three macros had their pins reached on M4 or by vias
+whose pads ended within the pin, and routed clean.
+
+With ``fakeregfile_32x46`` the shipped size also routes clean when the M5
+tracks lie on the pin centres, and in that layout the router put no via on a
+pin centre. The placement rule of section 2 is kept because it leaves no such
+via possible. In the layout of the table, the router reached 1,126 of the
+3,648 macro pins through a via on the track that the rule sets, and the
+others from outside the macro.
 
 5. Equivalence
 ==============

@@ -16,9 +16,9 @@ PNR_SOURCES := $(wildcard rtl/*/*.sv) $(wildcard rtl/*/*.f) rtl/shm_top.f syn/co
 # Units under 40,000 cells are laid out whole at a build's size, rate recovery
 # at the small build's one engine. The search unit and the encoder are laid
 # out whole too, because the only fields that would shrink them shorten their
-# critical paths or remove a feature. The engine is laid out with two f/g
-# elements per path, which keeps its eight paths, every pipeline stage and
-# every element width of both builds.
+# critical paths or remove a feature. The engine is laid out at the small
+# build's size, engine 0 with its sort and CRC units and its 24 register-file
+# macros.
 PNR_LAYOUTS ?= regs dma cons rrec search enc scl
 
 PNR_TOP_regs   := shm_regs
@@ -40,10 +40,8 @@ PNR_TOP_enc    := shm_enc
 PNR_CFG_enc    := shm_pkg::SHM_CFG_LARGE
 
 PNR_TOP_scl    := shm_scl
-PNR_CFG_scl    := '{num_engines: 1, fg_per_path: 2, num_paths: 8, dec_n_log_max: 9, \
-                    enc_n_log_max: 10, e_max: 8192, read_bursts: 8, write_bursts: 8, \
-                    reorder_depth: 16, ring_jobs: 4, llr_buffers: 3}
-PNR_MACROS_scl := fakeregfile_128x64
+PNR_CFG_scl    := shm_pkg::SHM_CFG_SMALL
+PNR_MACROS_scl := fakeregfile_32x46
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_LAYOUTS))
 .PRECIOUS: $(PNR_DIR)/%/syn.ok $(PNR_DIR)/%/flow.ok
@@ -66,7 +64,8 @@ $(PNR_DIR)/%/syn.ok: $(PNR_SOURCES)
 	$(call pnr_synth,$(PNR_TOP_$*),$(PNR_CFG_$*),$(PNR_FILES),$(PNR_DIR)/$*/syn,$(PNR_MACROS_$*))
 	@touch $@
 
-$(PNR_DIR)/%/flow.ok: $(PNR_DIR)/%/syn.ok syn/config.mk syn/pnr_reset.tcl syn/pnr_final.tcl
+$(PNR_DIR)/%/flow.ok: $(PNR_DIR)/%/syn.ok syn/config.mk syn/pnr_reset.tcl syn/pnr_final.tcl \
+                    syn/pnr_macros.tcl
 	@rm -f $@
 	@rm -rf $(PNR_DIR)/$*/results $(PNR_DIR)/$*/logs $(PNR_DIR)/$*/reports $(PNR_DIR)/$*/objects
 	$(call pnr_flow,$*,$(PNR_TOP_$*),$(PNR_DIR)/$*,$(PNR_MACROS_$*),$(PNR_CORES))

@@ -15,9 +15,8 @@
 // only the bits that matter.
 /* verilator lint_off UNUSEDSIGNAL */
 
-// The stimulus, memory and checker processes share the job list, the
-// fetch pointer and the error count, each update made by the process
-// that sees its event.
+// The stimulus, memory and checker processes share the job list and the
+// error count, each update made by the process that sees its event.
 /* verilator lint_off MULTIDRIVENPROC */
 
 module tb_rrec;
@@ -26,8 +25,10 @@ module tb_rrec;
   parameter int BUILD = 0;
 
   localparam shm_cfg_t CFG = (BUILD == 0) ? SHM_CFG_LARGE : SHM_CFG_SMALL;
+  localparam int Buffers = CFG.llr_buffers;
   localparam int MemBytes = 1 << 20;
   localparam int Watchdog = 3_000_000;
+  localparam int Never = 1 << 30;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -43,6 +44,9 @@ module tb_rrec;
   logic                            req_valid;
   logic                            req_ready;
   shm_rrec_req_t                   req;
+  logic                            bind_valid;
+  logic                            bind_ready;
+  shm_rrec_bind_t                  slot_bind;
   logic                            rd_req_valid;
   logic                            rd_req_ready;
   shm_dma_rd_req_t                 rd_req;
@@ -61,6 +65,9 @@ module tb_rrec;
       .req_valid_i       (req_valid),
       .req_ready_o       (req_ready),
       .req_i             (req),
+      .bind_valid_i      (bind_valid),
+      .bind_ready_o      (bind_ready),
+      .bind_i            (slot_bind),
       .llr_rd_req_valid_o(rd_req_valid),
       .llr_rd_req_ready_i(rd_req_ready),
       .llr_rd_req_o      (rd_req),
@@ -110,22 +117,47 @@ module tb_rrec;
       31
   };
 
-  // latency 0 draws a random one per fetch; abortable jobs belong to the
-  // abort phase, where rings 1 and 2 are aborted at random
+  typedef enum int {
+    BindAsap,
+    BindLate,
+    BindBatch
+  } bind_mode_e;
+
+  // A job is written by its request and bind settings and then by the
+  // monitor as its handshakes, beats, drop and rows are seen. Cycles are
+  // counted in rising edges.
   typedef struct {
-    int engine;
-    int slot;
+    // request
     int ring;
     int addr;
     int e;
     int n_log;
     int mode;
-    bit err;
-    bit ideal;
+    bit wait_empty;
+    // memory side: latency 0 draws a random one per fetch
     int latency;
-    bit abortable;
-    bit accept_abort;
+    bit stall;
+    bit read_errors;
+    bit ideal;
+    // bind
+    bind_mode_e bind_mode;
+    int bind_delay;
+    int engine;
+    int slot;
+    // seen
+    bit err;
+    bit accepted;
+    int acc_cycle;
+    bit bound;
+    bit dropped;
+    int drop_cycle;
+    bit held_at_drop;
+    bit fetched;
+    int last_beat;
+    int close_at;
     bit abort_seen;
+    int kill_cycle;
+    bit cut;
     int llr[512];
   } job_t;
 
@@ -198,18 +230,21 @@ module tb_rrec;
     if (16 * k <= 7 * e) return 1;
     return 2;
   endfunction
-
   // ===========================================================================
   // Stimulus list
   // ===========================================================================
 
   localparam int LongLatency = 150;
+  localparam int ThroughputJobs = 24;
 
   int next_addr = 0;
   int random_jobs;
+  int ideal_first;
   int reset_job;
   int latency_first;
   int latency_last;
+  int rate_first[2];
+  int rate_last[2];
   int abort_first;
 
   // E, n and mode of the measured jobs
@@ -222,23 +257,40 @@ module tb_rrec;
       '{8192, 9, 0}
   };
 
+  // E, n and mode of the throughput blocks
+  localparam int RateShapes[2][3] = '{'{108, 7, 1}, '{432, 9, 1}};
+
   // fill: 0 random bytes, 1 all +31, 2 all -31, 3 all -32
   function automatic void add_job(int e, int n_log, int mode, int fill);
     job_t job;
     if (next_addr + e + 64 > MemBytes) return;
-    job.engine       = $urandom_range(CFG.num_engines - 1);
-    job.slot         = $urandom_range(1);
+    job.ring         = $urandom_range(SHM_RINGS - 1);
     job.addr         = next_addr + $urandom_range(15);
     job.e            = e;
     job.n_log        = n_log;
     job.mode         = mode;
-    job.ring         = $urandom_range(SHM_RINGS - 1);
-    job.err          = 1'b0;
-    job.ideal        = 1'b0;
+    job.wait_empty   = 1'b0;
     job.latency      = 0;
-    job.abortable    = 1'b0;
-    job.accept_abort = 1'b0;
+    job.stall        = 1'b1;
+    job.read_errors  = 1'b1;
+    job.ideal        = 1'b0;
+    job.bind_mode    = BindAsap;
+    job.bind_delay   = 0;
+    job.engine       = $urandom_range(CFG.num_engines - 1);
+    job.slot         = $urandom_range(1);
+    job.err          = 1'b0;
+    job.accepted     = 1'b0;
+    job.acc_cycle    = 0;
+    job.bound        = 1'b0;
+    job.dropped      = 1'b0;
+    job.drop_cycle   = 0;
+    job.held_at_drop = 1'b0;
+    job.fetched      = 1'b0;
+    job.last_beat    = -1;
+    job.close_at     = Never;
     job.abort_seen   = 1'b0;
+    job.kill_cycle   = Never;
+    job.cut          = 1'b0;
     for (int i = 0; i < e; i++) begin
       logic [7:0] value;
       value = 8'($urandom);
@@ -259,6 +311,28 @@ module tb_rrec;
     int n_log;
     n_log = code_n_log(k, e);
     add_job(e, n_log, code_mode(k, e, n_log), 0);
+  endfunction
+
+  // a memory that answers every read after a fixed latency and never stalls
+  function automatic void set_steady(int latency);
+    jobs[jobs.size()-1].latency     = latency;
+    jobs[jobs.size()-1].stall       = 1'b0;
+    jobs[jobs.size()-1].read_errors = 1'b0;
+  endfunction
+
+  // Binds come at once, after a delay, or are held until every buffer is
+  // taken, so that several jobs are prefetched before the first bind.
+  function automatic void set_bind_mix(int late_max);
+    int draw = $urandom_range(9);
+    if (draw < 3) begin
+      jobs[jobs.size()-1].bind_mode = BindAsap;
+    end else if (draw < 8) begin
+      jobs[jobs.size()-1].bind_mode  = BindLate;
+      jobs[jobs.size()-1].bind_delay = $urandom_range(late_max);
+    end else begin
+      jobs[jobs.size()-1].bind_mode  = BindBatch;
+      jobs[jobs.size()-1].bind_delay = 300;
+    end
   endfunction
 
   function automatic void build_list();
@@ -302,16 +376,26 @@ module tb_rrec;
       add_job(e, n_log, mode, ($urandom_range(7) == 0) ? 1 + $urandom_range(2) : 0);
     end
     random_jobs = jobs.size();
+    for (int i = 0; i < random_jobs; i++) begin
+      int draw = $urandom_range(9);
+      jobs[i].bind_mode  = (draw < 4) ? BindAsap : ((draw < 8) ? BindLate : BindBatch);
+      jobs[i].bind_delay = (draw < 8) ? $urandom_range(40) : 300;
+    end
 
-    // cycle measurement with a DMA that never stalls, each shape twice
+    // cycle measurement with a memory that never stalls, each shape twice
+    // from an empty unit
+    ideal_first = jobs.size();
     for (int i = 0; i < 2 * $size(Shapes); i++) begin
       add_job(Shapes[i/2][0], Shapes[i/2][1], Shapes[i/2][2], 0);
-      jobs[jobs.size()-1].ideal = 1'b1;
+      set_steady(16);
+      jobs[jobs.size()-1].ideal      = 1'b1;
+      jobs[jobs.size()-1].wait_empty = (i % 2 == 0);
     end
 
     // reset during this job, then a request in the first cycle after reset
     add_job(600, 9, 0, 0);
     reset_job = jobs.size() - 1;
+    jobs[reset_job].wait_empty = 1'b1;
     add_job(300, 8, 0, 0);
 
     // a long fixed read latency with requests back to back, so that reads
@@ -323,20 +407,31 @@ module tb_rrec;
       int e = (i % 4 == 3) ? 1 + $urandom_range(4095) : 1 + $urandom_range(2 * n);
       add_job(e, n_log, (e >= n) ? 0 : 1 + $urandom_range(1), (i % 5 == 4) ? 1 + $urandom_range(2
               ) : 0);
-      jobs[jobs.size()-1].latency = LongLatency;
+      set_steady(LongLatency);
     end
     latency_last = jobs.size();
 
-    // rings 1 and 2 aborted at random while their jobs wait, fetch, fill or
-    // drain, rings 0 and 3 never
-    abort_first  = jobs.size();
-    for (int i = 0; i < 120; i++) begin
+    // sustained rate of one shape at the long latency, from an empty unit
+    for (int s = 0; s < 2; s++) begin
+      rate_first[s] = jobs.size();
+      for (int i = 0; i < ThroughputJobs; i++) begin
+        add_job(RateShapes[s][0], RateShapes[s][1], RateShapes[s][2], 0);
+        set_steady(LongLatency);
+        jobs[jobs.size()-1].wait_empty = (i == 0);
+      end
+      rate_last[s] = jobs.size();
+    end
+
+    // rings 1 and 2 aborted at random while their jobs wait for a bind,
+    // fetch, fill or drain, rings 0 and 3 never
+    abort_first = jobs.size();
+    for (int i = 0; i < 400; i++) begin
       int n_log = 5 + $urandom_range(4);
       int n = 1 << n_log;
       int e = 1 + $urandom_range(2 * n);
       add_job(e, n_log, (e >= n) ? 0 : 1 + $urandom_range(1), 0);
-      jobs[jobs.size()-1].latency   = 20 + $urandom_range(130);
-      jobs[jobs.size()-1].abortable = 1'b1;
+      jobs[jobs.size()-1].latency = 20 + $urandom_range(130);
+      set_bind_mix(400);
     end
   endfunction
 
@@ -346,51 +441,43 @@ module tb_rrec;
 
   int issued = 0;
   int checked = 0;
-  int accept_cycle[$];
-  int last_cycle  [$];
+  int open_first = 0;
+
+  function automatic bit unit_empty();
+    return checked == issued && open_first == issued;
+  endfunction
 
   initial begin
     req_valid = 1'b0;
     req       = '0;
     build_list();
-    for (int i = 0; i < jobs.size(); i++) begin
-      accept_cycle.push_back(0);
-      last_cycle.push_back(0);
-    end
     wait (rst_ni);
     while (issued < jobs.size()) begin
+      int mine;
+      bit present;
       @(negedge clk);
-      // measured jobs start from an empty unit and then run back to back
-      if ((issued >= random_jobs && issued < reset_job && (issued - random_jobs) % 2 == 0)
-          || issued == reset_job) begin
-        wait (checked == issued);
+      if (!req_valid && jobs[issued].wait_empty) begin
+        while (!unit_empty()) @(negedge clk);
         @(negedge clk);
       end
       if (issued == reset_job + 1) begin
         wait (!rst_ni);
         wait (rst_ni);
       end
-      if (!req_valid && (jobs[issued].ideal || (issued > reset_job && !jobs[issued].abortable)
-                         || $urandom_range(
-              3
-          ) != 0)) begin
+      present = !jobs[issued].stall || (issued > reset_job && issued < abort_first);
+      if ($urandom_range(3) != 0) present = 1'b1;
+      if (!req_valid && present) begin
         req_valid    = 1'b1;
-        req.engine   = SHM_ENG_W'(jobs[issued].engine);
-        req.slot     = jobs[issued].slot[0];
         req.llr_addr = SHM_ADDR_W'(jobs[issued].addr);
         req.e        = SHM_E_W'(jobs[issued].e);
         req.n_log    = SHM_N_LOG_W'(jobs[issued].n_log);
         req.rm_mode  = shm_rm_mode_e'(jobs[issued].mode);
         req.ring     = SHM_RING_W'(jobs[issued].ring);
       end
+      mine = issued;
       @(posedge clk);
-      if (req_valid && req_ready) begin
-        accept_cycle[issued] = cycle;
-        jobs[issued].accept_abort = abort[jobs[issued].ring];
-        jobs[issued].abort_seen = abort[jobs[issued].ring];
-        issued++;
-        #1 req_valid = 1'b0;
-      end
+      #1;
+      if (issued != mine) req_valid = 1'b0;
     end
   end
 
@@ -409,83 +496,90 @@ module tb_rrec;
   end
 
   // ===========================================================================
+  // Bind driver
+  // ===========================================================================
+
+  // The oldest job that is taken, or taken in this cycle, and neither bound
+  // nor dropped. A job of a ring aborted in this cycle is dropped now and
+  // passed over.
+  function automatic int bind_target();
+    for (int i = bind_first; i <= issued && i < jobs.size(); i++) begin
+      if (i == issued) begin
+        if (!(req_valid && req_ready) || abort[jobs[i].ring]) return -1;
+        return i;
+      end
+      if (!(jobs[i].bound || jobs[i].dropped || jobs[i].cut || abort[jobs[i].ring])) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit bind_due(int i);
+    unique case (jobs[i].bind_mode)
+      BindAsap: return 1'b1;
+      BindLate: return jobs[i].accepted && cycle >= jobs[i].acc_cycle + jobs[i].bind_delay;
+      default:
+      return jobs[i].accepted && (!req_ready || cycle >= jobs[i].acc_cycle + jobs[i].bind_delay);
+    endcase
+  endfunction
+
+  int bind_first = 0;
+  int bind_job = -1;
+
+  initial begin
+    bind_valid = 1'b0;
+    slot_bind  = '0;
+    forever begin
+      @(negedge clk);
+      #2;
+      bind_valid = 1'b0;
+      bind_job   = -1;
+      if (rst_ni) begin
+        int target;
+        target = bind_target();
+        if (target >= 0 && bind_due(target)) begin
+          bind_valid  = 1'b1;
+          bind_job    = target;
+          slot_bind.engine = SHM_ENG_W'(jobs[target].engine);
+          slot_bind.slot   = jobs[target].slot[0];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // DMA LLR client
   // ===========================================================================
 
   // Random request acceptance, latency and gaps between beats. About one
   // fetch in eight gets an error on one beat, and every beat is still sent.
   // Latency runs from the request, so fetches overlap as on the bus. Jobs
-  // of the latency and abort phases take their own fixed latency.
+  // with a fixed latency take it as given.
   localparam int MaxLatency = 24;
-  localparam int IdealLatency = 16;
   typedef struct {
-    int addr;
+    int job;
     int len;
+    int addr;
     int tag;
     int err_beat;
-    bit ideal;
     bit gaps;
     int ready_at;
     int epoch;
   } fetch_t;
 
-  fetch_t fetches    [$];
+  fetch_t fetches       [$];
   int     resets = 0;
+  int     beat_job = -1;
 
   always @(negedge rst_ni) resets++;
 
   // next job that may fetch, jobs dropped before their fetch are passed over
-  int fetch_job = 0;
+  int fetch_next = 0;
   int reads_open = 0;
   int reads_open_max = 0;
-  int skipped_fetches = 0;
 
   always @(negedge clk) begin
-    rd_req_ready <= (fetch_job < jobs.size() && (jobs[fetch_job].ideal
-        || (jobs[fetch_job].latency != 0 && !jobs[fetch_job].abortable)))
-        || ($urandom_range(3) != 0);
-  end
-
-  always @(posedge clk) begin
-    if (rst_ni && rd_req_valid && rd_req_ready) begin
-      fetch_t f;
-      f.addr     = int'(rd_req.addr);
-      f.len      = int'(rd_req.len);
-      f.tag      = int'(rd_req.tag);
-      f.err_beat = ($urandom_range(7) == 0) ? $urandom_range((f.len + 15) / 16 - 1) : -1;
-      f.ideal    = 1'b0;
-      f.gaps     = 1'b1;
-      f.epoch    = resets;
-      f.ready_at = cycle + $urandom_range(MaxLatency);
-      while (fetch_job < jobs.size() && jobs[fetch_job].addr != f.addr && jobs[fetch_job].abort_seen) begin
-        fetch_job++;
-        skipped_fetches++;
-      end
-      if (fetch_job >= jobs.size() || f.addr != jobs[fetch_job].addr || f.len != jobs[fetch_job].e) begin
-        $display("ERROR fetch for job %0d: addr %0d len %0d", fetch_job, f.addr, f.len);
-        errors++;
-      end else begin
-        job_t job;
-        job = jobs[fetch_job];
-        if (job.accept_abort) begin
-          $display("ERROR job %0d fetched although its ring was aborted when it was taken",
-                   fetch_job);
-          errors++;
-        end
-        if (job.ideal || job.latency != 0) begin
-          f.err_beat = -1;
-          f.ideal    = job.ideal;
-          f.gaps     = !job.ideal && job.abortable;
-          f.ready_at = cycle + (job.ideal ? IdealLatency : job.latency);
-        end
-        jobs[fetch_job].err = (f.err_beat >= 0);
-      end
-      fetch_job++;
-      fetches.push_back(f);
-      reads_open++;
-      if (reads_open > reads_open_max && fetch_job > latency_first && fetch_job <= latency_last)
-        reads_open_max = reads_open;
-    end
+    rd_req_ready <= (fetch_next < jobs.size() && !jobs[fetch_next].stall) ||
+        ($urandom_range(3) != 0);
   end
 
   initial begin
@@ -515,6 +609,7 @@ module tb_rrec;
           end
           // a fetch cut by reset sends nothing more
           rd_rsp_valid = (f.epoch == resets);
+          beat_job     = f.job;
           rd_rsp.tag   = SHM_DMA_TAG_W'(f.tag);
           rd_rsp.last  = (b == beats - 1);
           rd_rsp.err   = (b == f.err_beat);
@@ -533,144 +628,335 @@ module tb_rrec;
   // Abort driver
   // ===========================================================================
 
-  // Rings 1 and 2 are aborted for 1 to 300 cycles at a time during the abort
-  // phase. A job counts as seen by the abort from its handshake to its
-  // first slot row.
+  // Rings 1 and 2 are aborted for 1 to 200 cycles at a time during the abort
+  // phase, one abort in four for at most 3 cycles. Every other abort waits for an LLR read of one of them that the
+  // memory has not yet taken, so that the read is held through the abort.
   int aborts = 0;
+
+  function automatic int held_ring();
+    if (!(rd_req_valid && !rd_req_ready)) return -1;
+    for (int i = fetch_next; i < issued; i++) begin
+      if (jobs[i].addr == int'(rd_req.addr)) begin
+        return (jobs[i].ring == 1 || jobs[i].ring == 2) ? jobs[i].ring : -1;
+      end
+    end
+    return -1;
+  endfunction
 
   initial begin
     wait (issued > abort_first);
     while (checked < jobs.size()) begin
-      repeat ($urandom_range(1, 250)) @(negedge clk);
-      abort[1+$urandom_range(1)] = 1'b1;
+      int ring;
+      ring = 1 + $urandom_range(1);
+      if (aborts % 2 == 0) begin
+        repeat ($urandom_range(1, 150)) @(negedge clk);
+      end else begin
+        for (int wait_cycles = 0; wait_cycles < 500; wait_cycles++) begin
+          @(negedge clk);
+          if (held_ring() >= 0) begin
+            ring = held_ring();
+            @(negedge clk);
+            break;
+          end
+        end
+      end
+      abort[ring] = 1'b1;
       aborts++;
-      repeat ($urandom_range(1, 300)) @(negedge clk);
+      repeat (($urandom_range(
+          3
+      ) == 0) ? $urandom_range(
+          1, 3
+      ) : $urandom_range(
+          1, 200
+      ))
+      @(negedge clk);
       abort = '0;
     end
   end
 
-  always @(posedge clk) begin
-    for (int i = checked; i < issued; i++) begin
-      if (abort[jobs[i].ring] && !(i == checked && row_expected != 0)) jobs[i].abort_seen = 1'b1;
-    end
-  end
-
   // ===========================================================================
-  // Slot write checker
+  // Monitor
   // ===========================================================================
 
+  // Every event of a rising edge is taken here in a fixed order: fetch,
+  // beat, request, drops, bind, rows, then the busy check. A dropped job
+  // frees its buffer once its read is back, or at once when no read was
+  // offered for it, and an unbound job has no rows.
   int row_expected = 0;
-  int dropped = 0;
+  int rows_seen = 0;
+  int rows_expected = 0;
+  int killed = 0;
   int abort_full = 0;
-
-  // rows of the job cut by reset are not checked
-  always @(posedge clk) begin
-    if (!rst_ni && issued > reset_job) begin
-      checked      = reset_job + 1;
-      fetch_job    = reset_job + 1;
-      row_expected = 0;
-    end
-    if (rst_ni && wr_valid) begin
-      if (checked >= jobs.size()) begin
-        $display("ERROR row after the last job");
-        errors++;
-      end else begin
-        job_t job;
-        int   rows;
-        bit   bad;
-        bit   drop;
-        job  = jobs[checked];
-        rows = (1 << job.n_log) / 16;
-
-        // one row with last and err at row 0 ends a job dropped by the abort
-        drop = (row_expected == 0) && wr.last;
-        if (drop) begin
-          bad = (int'(wr.engine) != job.engine) || (int'(wr.slot) != job.slot) || (wr.row != '0)
-              || !wr.err || (wr.llr != '0) || !job.abort_seen;
-          if (bad) begin
-            errors++;
-            if (errors < 10)
-              $display(
-                  "ERROR job %0d ring %0d dropped (abort seen %0d): engine %0d slot %0d row %0d err %0d",
-                  checked,
-                  job.ring,
-                  job.abort_seen,
-                  wr.engine,
-                  wr.slot,
-                  wr.row,
-                  wr.err
-              );
-          end
-          dropped++;
-          last_cycle[checked] = cycle;
-          checked++;
-        end else begin
-          bad  = (int'(wr.engine) != job.engine) || (int'(wr.slot) != job.slot)
-              || (int'(wr.row) != row_expected) || (wr.last != (row_expected == rows - 1))
-              || (wr.err != (wr.last && job.err)) || job.accept_abort;
-          for (int t = 0; t < 16; t++) begin
-            if (int'($signed(wr.llr[t])) != job.llr[16*row_expected+t]) bad = 1'b1;
-          end
-          if (bad) begin
-            errors++;
-            if (errors < 10) begin
-              $display("ERROR job %0d (E %0d N %0d mode %0d ring %0d abort %0d/%0d) row %0d",
-                       checked, job.e, 1 << job.n_log, job.mode, job.ring, job.accept_abort,
-                       job.abort_seen, row_expected);
-              for (int t = 0; t < 16; t++) begin
-                $display("  lane %0d: seen %0d expected %0d", t, $signed(wr.llr[t]),
-                         job.llr[16*row_expected+t]);
-              end
-              $display("  engine %0d/%0d slot %0d/%0d row %0d last %0d err %0d/%0d", wr.engine,
-                       job.engine, wr.slot, job.slot, wr.row, wr.last, wr.err, job.err);
-            end
-          end
-          if (row_expected == rows - 1) begin
-            if (job.abort_seen) abort_full++;
-            row_expected = 0;
-            last_cycle[checked] = cycle;
-            checked++;
-          end else begin
-            row_expected++;
-          end
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Busy checker
-  // ===========================================================================
-
-  // busy[r] is high from the cycle after a request handshake of ring r up to
-  // the cycle of its last slot row, and low otherwise.
-  int open_ring[SHM_RINGS] = '{default: 0};
-  int open_order[$];
+  int skipped_fetches = 0;
+  int drops_before_fetch = 0;
+  int drops_in_flight = 0;
+  int drops_after_read = 0;
+  int drops_held = 0;
+  int binds_same_cycle = 0;
+  int binds_late = 0;
+  int unbound_max = 0;
   int busy_errors = 0;
+  int held_addr = -1;
+  bit reset_seen = 1'b0;
 
-  always @(posedge clk) begin
-    if (!rst_ni) begin
-      foreach (open_ring[r]) open_ring[r] = 0;
-      open_order.delete();
-    end else begin
-      for (int r = 0; r < SHM_RINGS; r++) begin
-        if (busy[r] != (open_ring[r] != 0)) begin
-          busy_errors++;
-          if (busy_errors < 10)
-            $display(
-                "ERROR cycle %0d busy[%0d] = %0d with %0d jobs open",
-                cycle,
-                r,
-                busy[r],
-                open_ring[r]
-            );
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  task automatic note_fetch();
+    fetch_t f;
+    int     job;
+    job = -1;
+    for (int i = fetch_next; i < issued; i++) begin
+      if (jobs[i].addr == int'(rd_req.addr)) begin
+        job = i;
+        break;
+      end
+    end
+    if (job < 0) begin
+      $display("ERROR cycle %0d fetch of addr %0d matches no waiting job", cycle, rd_req.addr);
+      errors++;
+      return;
+    end
+    for (int i = fetch_next; i < job; i++) begin
+      if (jobs[i].abort_seen || jobs[i].cut) begin
+        skipped_fetches++;
+      end else begin
+        $display("ERROR fetch of job %0d passes over job %0d", job, i);
+        errors++;
+      end
+    end
+    if (int'(rd_req.len) != jobs[job].e) begin
+      $display("ERROR fetch for job %0d: len %0d, E %0d", job, rd_req.len, jobs[job].e);
+      errors++;
+    end
+    if (jobs[job].dropped && !jobs[job].held_at_drop) begin
+      $display("ERROR job %0d fetched after its drop in cycle %0d", job, jobs[job].drop_cycle);
+      errors++;
+    end
+    f.job      = job;
+    f.addr     = int'(rd_req.addr);
+    f.len      = int'(rd_req.len);
+    f.tag      = int'(rd_req.tag);
+    f.epoch    = resets;
+    f.gaps     = jobs[job].stall && !jobs[job].ideal;
+    f.err_beat = -1;
+    if (jobs[job].read_errors && $urandom_range(7) == 0) begin
+      f.err_beat = $urandom_range((f.len + 15) / 16 - 1);
+    end
+    f.ready_at = cycle +
+        ((jobs[job].latency != 0) ? jobs[job].latency : $urandom_range(MaxLatency));
+    jobs[job].fetched = 1'b1;
+    jobs[job].err = (f.err_beat >= 0);
+    fetch_next = job + 1;
+    fetches.push_back(f);
+    reads_open++;
+    if (reads_open > reads_open_max && job >= latency_first && job < latency_last)
+      reads_open_max = reads_open;
+  endtask
+
+  task automatic note_last_beat();
+    int job = beat_job;
+    jobs[job].last_beat = cycle;
+    if (jobs[job].dropped) jobs[job].close_at = max2(cycle + 1, jobs[job].drop_cycle);
+  endtask
+
+  task automatic note_drops();
+    for (int i = bind_first; i < issued; i++) begin
+      if (!(jobs[i].bound || jobs[i].dropped || jobs[i].cut) && abort[jobs[i].ring]) begin
+        jobs[i].dropped      = 1'b1;
+        jobs[i].drop_cycle   = cycle;
+        jobs[i].held_at_drop = (held_addr == jobs[i].addr);
+        drops_held += int'(jobs[i].held_at_drop);
+        if (jobs[i].last_beat >= 0) begin
+          jobs[i].close_at = max2(jobs[i].last_beat + 1, cycle);
+          drops_after_read++;
+        end else if (jobs[i].fetched || jobs[i].held_at_drop) begin
+          drops_in_flight++;
+        end else begin
+          jobs[i].close_at = max2(cycle, jobs[i].acc_cycle + 1);
+          drops_before_fetch++;
         end
       end
-      if (wr_valid && wr.last && open_order.size() != 0) open_ring[open_order.pop_front()]--;
-      if (req_valid && req_ready) begin
-        open_ring[req.ring]++;
-        open_order.push_back(int'(req.ring));
+    end
+  endtask
+
+  task automatic note_bind();
+    int target;
+    int unbound;
+    target  = -1;
+    unbound = 0;
+    for (int i = bind_first; i < issued; i++) begin
+      if (!(jobs[i].bound || jobs[i].dropped || jobs[i].cut)) begin
+        if (target < 0) target = i;
+        unbound++;
       end
+    end
+    if (unbound > unbound_max) unbound_max = unbound;
+    if (bind_ready != (target >= 0)) begin
+      $display("ERROR cycle %0d bind ready %0d with %0d jobs to bind", cycle, bind_ready, unbound);
+      errors++;
+    end
+    if (bind_valid && bind_ready) begin
+      if (target != bind_job) begin
+        $display("ERROR cycle %0d bind for job %0d taken by job %0d", cycle, bind_job, target);
+        errors++;
+      end
+      if (target >= 0) begin
+        jobs[target].bound = 1'b1;
+        if (jobs[target].acc_cycle == cycle) binds_same_cycle++;
+        if (jobs[target].acc_cycle + 20 < cycle) binds_late++;
+      end
+    end
+    while (bind_first < issued && (jobs[bind_first].bound || jobs[bind_first].dropped
+                                   || jobs[bind_first].cut)) begin
+      bind_first++;
+    end
+  endtask
+
+  task automatic note_row();
+    job_t job;
+    int   rows;
+    bit   bad;
+    bit   drop;
+    while (checked < issued && (jobs[checked].dropped || jobs[checked].cut)) checked++;
+    if (checked >= issued) begin
+      $display("ERROR cycle %0d row with no job to write", cycle);
+      errors++;
+      return;
+    end
+    job  = jobs[checked];
+    rows = (1 << job.n_log) / 16;
+    rows_seen++;
+    if (!job.bound) begin
+      $display("ERROR cycle %0d row of job %0d, which has no bind", cycle, checked);
+      errors++;
+    end
+
+    // One row with last and err at row 0 ends a job killed by the abort. A
+    // job is killed when its ring is aborted after the bind and no later
+    // than the start of its read-out, four cycles ahead of its first row.
+    drop = (row_expected == 0) && wr.last;
+    if (row_expected == 0 && drop != (job.kill_cycle <= cycle - 4)) begin
+      $display("ERROR cycle %0d job %0d %s, abort after its bind in cycle %0d", cycle, checked,
+               drop ? "dropped" : "written", job.kill_cycle);
+      errors++;
+    end
+    if (drop) begin
+      bad = (int'(wr.engine) != job.engine) || (int'(wr.slot) != job.slot) || (wr.row != '0)
+          || !wr.err || (wr.llr != '0) || !job.abort_seen;
+      if (bad) begin
+        errors++;
+        if (errors < 10)
+          $display(
+              "ERROR job %0d ring %0d killed (abort seen %0d): engine %0d slot %0d row %0d err %0d",
+              checked,
+              job.ring,
+              job.abort_seen,
+              wr.engine,
+              wr.slot,
+              wr.row,
+              wr.err
+          );
+      end
+      killed++;
+      rows_expected++;
+      jobs[checked].close_at = cycle;
+      checked++;
+    end else begin
+      bad = (int'(wr.engine) != job.engine) || (int'(wr.slot) != job.slot)
+          || (int'(wr.row) != row_expected) || (wr.last != (row_expected == rows - 1))
+          || (wr.err != (wr.last && job.err));
+      for (int t = 0; t < 16; t++) begin
+        if (int'($signed(wr.llr[t])) != job.llr[16*row_expected+t]) bad = 1'b1;
+      end
+      if (bad) begin
+        errors++;
+        if (errors < 10) begin
+          $display("ERROR job %0d (E %0d N %0d mode %0d ring %0d abort %0d) row %0d", checked,
+                   job.e, 1 << job.n_log, job.mode, job.ring, job.abort_seen, row_expected);
+          for (int t = 0; t < 16; t++) begin
+            $display("  lane %0d: seen %0d expected %0d", t, $signed(wr.llr[t]),
+                     job.llr[16*row_expected+t]);
+          end
+          $display("  engine %0d/%0d slot %0d/%0d row %0d last %0d err %0d/%0d", wr.engine,
+                   job.engine, wr.slot, job.slot, wr.row, wr.last, wr.err, job.err);
+        end
+      end
+      if (row_expected == rows - 1) begin
+        if (job.abort_seen) abort_full++;
+        rows_expected += rows;
+        row_expected = 0;
+        jobs[checked].close_at = cycle;
+        checked++;
+      end else begin
+        row_expected++;
+      end
+    end
+  endtask
+
+  // busy[r] is high from the cycle after a request handshake of ring r until
+  // the cycle in which the job's buffer is freed, or its last row is seen
+  task automatic check_busy();
+    logic [SHM_RINGS-1:0] expected;
+    expected = '0;
+    for (int i = open_first; i < issued; i++) begin
+      if (!jobs[i].cut && jobs[i].acc_cycle < cycle && jobs[i].close_at >= cycle)
+        expected[jobs[i].ring] = 1'b1;
+    end
+    if (busy != expected) begin
+      busy_errors++;
+      if (busy_errors < 10) $display("ERROR cycle %0d busy %b, expected %b", cycle, busy, expected);
+    end
+    while (open_first < issued && (jobs[open_first].cut || jobs[open_first].close_at <= cycle)) begin
+      open_first++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_ni) begin
+      // rows of the job cut by reset are not checked
+      if (issued > reset_job && !reset_seen) begin
+        for (int i = open_first; i < issued; i++) begin
+          if (jobs[i].close_at == Never) begin
+            jobs[i].cut      = 1'b1;
+            jobs[i].close_at = cycle;
+          end
+        end
+        rows_expected += row_expected;
+        checked      = issued;
+        open_first   = issued;
+        bind_first   = issued;
+        fetch_next   = issued;
+        row_expected = 0;
+        reset_seen   = 1'b1;
+      end
+      held_addr = -1;
+    end else begin
+      if (rd_req_valid && rd_req_ready) note_fetch();
+      if (rd_rsp_valid && rd_rsp.last) note_last_beat();
+      if (req_valid && req_ready) begin
+        jobs[issued].accepted  = 1'b1;
+        jobs[issued].acc_cycle = cycle;
+        issued++;
+      end
+      note_drops();
+      for (int i = checked; i < issued; i++) begin
+        if (jobs[i].bound && abort[jobs[i].ring] && jobs[i].kill_cycle == Never)
+          jobs[i].kill_cycle = cycle;
+      end
+      note_bind();
+
+      // a job counts as seen by the abort from its handshake to its first row
+      for (int i = checked; i < issued; i++) begin
+        if (abort[jobs[i].ring] && !(i == checked && row_expected != 0)) jobs[i].abort_seen = 1'b1;
+      end
+
+      if (wr_valid) note_row();
+      while (checked < issued && (jobs[checked].dropped || jobs[checked].cut)) checked++;
+      check_busy();
+      held_addr = (rd_req_valid && !rd_req_ready) ? int'(rd_req.addr) : -1;
     end
   end
 
@@ -686,19 +972,18 @@ module tb_rrec;
   // Latency runs from the request handshake to the last slot row. The
   // interval is between the last rows of the two jobs of one shape.
   task automatic report_cycles();
-    $display("tb_rrec: cycles per job, DMA latency %0d and no stalls", IdealLatency);
+    $display("tb_rrec: cycles per job, DMA latency 16 and no stalls");
     $display("      E    N  mode  latency  interval  (E+N)/16  max(E,N)/16");
-    for (int i = random_jobs; i < random_jobs + 2 * $size(Shapes); i += 2) begin
+    for (int i = ideal_first; i < ideal_first + 2 * $size(Shapes); i += 2) begin
       int n = 1 << jobs[i].n_log;
-      int latency = last_cycle[i] - accept_cycle[i];
-      int interval = last_cycle[i+1] - last_cycle[i];
+      int latency = jobs[i].close_at - jobs[i].acc_cycle;
+      int interval = jobs[i+1].close_at - jobs[i].close_at;
       int serial = (jobs[i].e + n + 15) / 16;
       int overlap = ((jobs[i].e > n ? jobs[i].e : n) + 15) / 16;
       $display("  %5d  %3d  %4d  %7d  %8d  %8d  %11d", jobs[i].e, n, jobs[i].mode, latency,
                interval, serial, overlap);
-      if (latency > serial + IdealLatency + 8 || interval > overlap + IdealLatency + 6) begin
-        $display("ERROR cycles above (E + N)/16 + %0d or max(E, N)/16 + %0d", IdealLatency + 8,
-                 IdealLatency + 6);
+      if (latency > serial + 16 + 8 || interval > overlap + 16 + 6) begin
+        $display("ERROR cycles above (E + N)/16 + 24 or max(E, N)/16 + 22");
         errors++;
       end
     end
@@ -707,7 +992,7 @@ module tb_rrec;
   // With a fixed latency L and reads overlapped, a job takes about
   // L / (reads open) plus its transfer, and never the whole L + transfer.
   task automatic report_latency_phase();
-    int span = last_cycle[latency_last-1] - accept_cycle[latency_first];
+    int span = jobs[latency_last-1].close_at - jobs[latency_first].acc_cycle;
     int beats = 0;
     for (int i = latency_first; i < latency_last; i++) beats += (jobs[i].e + 15) / 16;
     $display(
@@ -719,19 +1004,65 @@ module tb_rrec;
     end
   endtask
 
+  // Each buffer is held from its prefetch to its last row, so B buffers
+  // give one job every (L + ceil(E / 16) + N / 16 + 10) / B cycles at most.
+  // The rate is taken over whole rounds of B jobs after the first B, whose
+  // buffers start empty, because the jobs of one round finish together.
+  task automatic report_rate();
+    $display("tb_rrec: sustained rate with %0d buffers, read latency %0d, binds at once", Buffers,
+             LongLatency);
+    $display("      E    N  jobs  cycles/job  bound");
+    for (int s = 0; s < 2; s++) begin
+      int  first = rate_first[s] + Buffers;
+      int  last = first + (rate_last[s] - 1 - first) / Buffers * Buffers;
+      int  e = RateShapes[s][0];
+      int  n = 1 << RateShapes[s][1];
+      real per_job;
+      real bound;
+      per_job = real'(jobs[last].close_at - jobs[first].close_at) / real'(last - first);
+      bound   = real'(LongLatency + (e + 15) / 16 + n / 16 + 10) / real'(Buffers);
+      $display("  %5d  %3d  %4d  %10.1f  %5.1f", e, n, last - first, per_job, bound);
+      if (per_job > bound) begin
+        $display("ERROR sustained rate below one job every %0.1f cycles", bound);
+        errors++;
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     if (cycle > Watchdog) begin
+      $display("tb_rrec: stuck with %0d jobs taken, %0d written, request %0b/%0b, bind %0b/%0b",
+               issued, checked, req_valid, req_ready, bind_valid, bind_ready);
       $fatal(1, "FAIL watchdog: %0d of %0d jobs checked", checked, jobs.size());
     end
-    if (rst_ni && checked == jobs.size() && jobs.size() != 0) begin
+    #1;
+    if (rst_ni && checked == jobs.size() && open_first == jobs.size() && jobs.size() != 0) begin
       report_cycles();
       report_latency_phase();
+      report_rate();
+      $display("tb_rrec: %0d aborts, %0d jobs killed after their bind (%0d written whole)", aborts,
+               killed, abort_full);
       $display(
-          "tb_rrec: abort phase, %0d aborts, %0d jobs dropped, %0d fetches passed over, %0d seen but written whole",
-          aborts, dropped, skipped_fetches, abort_full);
-      if (dropped == 0 || skipped_fetches == 0) begin
-        $display("ERROR the abort phase dropped no job or passed over no fetch");
+          "tb_rrec: unbound jobs dropped %0d before the fetch, %0d with the read open (%0d held), %0d after it",
+          drops_before_fetch, drops_in_flight, drops_held, drops_after_read);
+      $display(
+          "tb_rrec: %0d fetches passed over, %0d binds with the request, %0d late, %0d unbound at most",
+          skipped_fetches, binds_same_cycle, binds_late, unbound_max);
+      if (killed == 0 || drops_before_fetch == 0 || drops_in_flight == 0 || drops_after_read == 0
+          || drops_held == 0 || skipped_fetches == 0) begin
+        $display("ERROR the abort phase missed a case");
+        errors++;
+      end
+      if (binds_same_cycle == 0 || binds_late == 0 || unbound_max < Buffers) begin
+        $display("ERROR the bind timing missed a case");
+        errors++;
+      end
+      if (rows_seen != rows_expected) begin
+        $display("ERROR %0d slot rows seen, %0d expected", rows_seen, rows_expected);
+        errors++;
+      end
+      if (busy != '0) begin
+        $display("ERROR busy %b at the end", busy);
         errors++;
       end
       if (busy_errors != 0) begin

@@ -428,6 +428,7 @@ module shm_scl
   logic                            llr_fail;
   logic                            push;
   logic                            handshake;
+  logic                            counted;
   logic            [SHM_RINGS-1:0] hold_busy;
 
   assign abs_metric = {1'b0, offset} + {1'b0, metric[best]};
@@ -436,6 +437,7 @@ module shm_scl
   assign llr_fail = pick && llr_err[pick_slot];
   assign push = (done && !stop) || llr_fail;
   assign handshake = res_valid_o && res_ready_i;
+  assign counted = handshake && !res_o.aborted;
 
   assign hit_payload = {
     payload[SHM_A_MAX-1:SHM_PBCH_A], job.pbch ? pbch_payload : payload[SHM_PBCH_A-1:0]
@@ -539,8 +541,8 @@ module shm_scl
   assign status_o.slot_free  = ~occupied;
   assign status_o.active     = busy;
   assign status_o.remaining  = remaining_q;
-  assign status_o.job_done   = handshake;
-  assign status_o.early_exit = handshake && res_o.early_exit;
+  assign status_o.job_done   = counted;
+  assign status_o.early_exit = counted && res_o.early_exit;
 
   // ===========================================================================
   // Assertions

@@ -25,50 +25,67 @@ module shm_scl_hold
 
   logic            [DEPTH-1:0]                 valid_q;
   logic            [DEPTH-1:0][SHM_RING_W-1:0] ring_q;
+  logic            [DEPTH-1:0]                 aborted_q;
   shm_dec_result_t [DEPTH-1:0]                 data_q;
 
-  logic            [DEPTH-1:0]                 keep;
+  logic            [DEPTH-1:0]                 aborted;
   logic            [DEPTH-1:0]                 valid_next;
   logic            [DEPTH-1:0][SHM_RING_W-1:0] ring_next;
+  logic            [DEPTH-1:0]                 aborted_next;
   shm_dec_result_t [DEPTH-1:0]                 data_next;
   logic                                        pop;
 
-  // An entry of an aborted ring is dropped where it stands, also at the head
-  // while it is offered, and the others close up behind it.
-  assign out_valid_o = valid_q[0] && !abort_i[ring_q[0]];
-  assign out_data_o  = data_q[0];
+  // An entry of an aborted ring is marked in the first cycle of the abort and
+  // stays in place until it is taken, so the consumer sees every result.
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      aborted[i] = aborted_q[i] || abort_i[ring_q[i]];
+    end
+  end
+
+  always_comb begin
+    out_data_o         = data_q[0];
+    out_data_o.aborted = aborted[0];
+  end
+
+  assign out_valid_o = valid_q[0];
   assign pop         = out_valid_o && out_ready_i;
   assign full_o      = valid_q[DEPTH-1];
 
+  // entries close up behind a taken head
   always_comb begin
     int unsigned fill;
-    fill       = 0;
-    valid_next = '0;
-    ring_next  = ring_q;
-    data_next  = data_q;
+    fill         = 0;
+    valid_next   = '0;
+    ring_next    = ring_q;
+    aborted_next = '0;
+    data_next    = data_q;
     for (int i = 0; i < DEPTH; i++) begin
-      keep[i] = valid_q[i] && !abort_i[ring_q[i]] && !(i == 0 && pop);
-      if (keep[i]) begin
-        valid_next[PtrW'(fill)] = 1'b1;
-        ring_next[PtrW'(fill)]  = ring_q[i];
-        data_next[PtrW'(fill)]  = data_q[i];
-        fill                    = fill + 1;
+      if (valid_q[i] && !(i == 0 && pop)) begin
+        valid_next[PtrW'(fill)]   = 1'b1;
+        ring_next[PtrW'(fill)]    = ring_q[i];
+        aborted_next[PtrW'(fill)] = aborted[i];
+        data_next[PtrW'(fill)]    = data_q[i];
+        fill                      = fill + 1;
       end
     end
     if (push_i && fill < DEPTH) begin
-      valid_next[PtrW'(fill)] = 1'b1;
-      ring_next[PtrW'(fill)]  = push_ring_i;
-      data_next[PtrW'(fill)]  = push_data_i;
+      valid_next[PtrW'(fill)]   = 1'b1;
+      ring_next[PtrW'(fill)]    = push_ring_i;
+      aborted_next[PtrW'(fill)] = abort_i[push_ring_i];
+      data_next[PtrW'(fill)]    = push_data_i;
     end
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      ring_q  <= '0;
+      valid_q   <= '0;
+      ring_q    <= '0;
+      aborted_q <= '0;
     end else begin
-      valid_q <= valid_next;
-      ring_q  <= ring_next;
+      valid_q   <= valid_next;
+      ring_q    <= ring_next;
+      aborted_q <= aborted_next;
     end
   end
 
@@ -76,6 +93,7 @@ module shm_scl_hold
     data_q <= data_next;
   end
 
+  // an aborted entry keeps its ring busy until it is taken
   always_comb begin
     busy_o = '0;
     for (int i = 0; i < DEPTH; i++) begin
@@ -88,17 +106,34 @@ module shm_scl_hold
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  shm_dec_result_t out_fields;
+
+  always_comb begin
+    out_fields         = out_data_o;
+    out_fields.aborted = 1'b0;
+  end
+
   push_with_room :
   assert property (@(posedge clk) disable iff (!rst_ni) push_i |-> !full_o);
+
+  push_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      push_i |-> !abort_i[push_ring_i] && !push_data_i.aborted);
 
   packed_from_head :
   assert property (@(posedge clk) disable iff (!rst_ni) (valid_q & (valid_q + 1'b1)) == '0);
 
-  out_stable :
+  // The aborted flag may rise under a waiting result, which is the marking
+  // itself. Every other field and the valid hold until the result is taken.
+  out_held :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i |=> (out_valid_o && $stable(
-      out_data_o
-  )) || abort_i[ring_q[0]]);
+      out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_fields
+  ));
+
+  aborted_kept :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i && out_data_o.aborted |=> out_data_o.aborted);
 `endif
 
 endmodule

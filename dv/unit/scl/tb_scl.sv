@@ -103,7 +103,7 @@ module tb_scl;
   logic            res_valid;
   logic            res_ready;
   shm_dec_result_t res;
-  // only the slot flags of the status are checked here
+  // the slot flags and counter strobes of the status are checked here
   /* verilator lint_off UNUSEDSIGNAL */
   shm_eng_status_t status;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -188,7 +188,12 @@ module tb_scl;
   int      pbch_jobs;
   int      held_done;
   bit      hold_ready_low;
+  int      aborted_taken;
+  int      aborted_wait;
+  bit      offer_open;
+  shm_dec_result_t offer_last;
   bit      killed_tags[int];
+  int      killed_ring[int];  // by tag, ring of an aborted job
   int      next_pair = -1;
   int      last_bit[int];  // by tag, bit index of the last sort
   bit      over_seen[int];  // by tag, a sort above the limit
@@ -370,8 +375,51 @@ module tb_scl;
     last_progress = cycle;
   endtask
 
+  // A result stays offered with the same fields until it is taken, except
+  // that the aborted flag rises in the first cycle of an abort of its ring.
+  // The flag is set exactly for the jobs that an abort removed, and such a
+  // result is counted in neither ENG_JOBS nor ENG_EARLY.
+  function automatic bit same_fields(input shm_dec_result_t a, input shm_dec_result_t b);
+    shm_dec_result_t x = a;
+    shm_dec_result_t y = b;
+    x.aborted = 1'b0;
+    y.aborted = 1'b0;
+    return x == y;
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_ni && res_valid && res_ready) check_result(res);
+    if (rst_ni) begin
+      bit taken;
+      taken = res_valid && res_ready;
+      if (offer_open && (!res_valid || !same_fields(res, offer_last) || (offer_last.aborted && !res.aborted))) begin
+        errors++;
+        $display("  %0d: result of tag %0d withdrawn or changed before it was taken", cycle, offer_last.tag);
+      end
+      if (res_valid && res.aborted != killed_tags.exists(int'(res.tag))) begin
+        errors++;
+        $display("  %0d: result of tag %0d offered with aborted %0d", cycle, res.tag, res.aborted);
+      end else if (res_valid && res.aborted && !busy[killed_ring[int'(res.tag)]]) begin
+        errors++;
+        $display("  %0d: ring %0d quiet while its aborted result is offered", cycle, killed_ring[int'(res.tag)]);
+      end
+      if (status.job_done != (taken && !res.aborted) || status.early_exit != (taken && !res.aborted && res.early_exit)) begin
+        errors++;
+        $display("  %0d: counter strobes done %0d early %0d for a result taken %0d aborted %0d", cycle,
+                 status.job_done, status.early_exit, taken, res.aborted);
+      end
+      offer_open = res_valid && !res_ready;
+      offer_last = res;
+      if (taken) aborted_wait = 0;
+      if (taken && res.aborted) begin
+        aborted_taken++;
+        killed_tags.delete(int'(res.tag));
+        last_progress = cycle;
+      end else if (taken) begin
+        check_result(res);
+      end
+    end else begin
+      offer_open = 1'b0;
+    end
   end
 
 `ifdef TB_TRACE
@@ -392,8 +440,18 @@ module tb_scl;
     $display("  job accepted into busy slot %0d", job.slot);
   end
 
-  // random result backpressure
-  always @(negedge clk) res_ready = !hold_ready_low && ($urandom_range(0, 3) != 0);
+  // Random result backpressure. An aborted result is taken within two
+  // cycles, as the search unit does, also while others are held back.
+  always @(negedge clk) begin
+    #1;
+    if (res_valid && res.aborted) begin
+      res_ready    = (aborted_wait >= 2) || ($urandom_range(0, 2) == 0);
+      aborted_wait = aborted_wait + 1;
+    end else begin
+      res_ready    = !hold_ready_low && ($urandom_range(0, 3) != 0);
+      aborted_wait = 0;
+    end
+  end
 
   // ===========================================================================
   // Sort trace
@@ -753,6 +811,7 @@ module tb_scl;
     foreach (in_flight[t]) if (in_flight[t].ring == ring) doomed.push_back(t);
     foreach (doomed[i]) begin
       killed_tags[doomed[i]] = 1'b1;
+      killed_ring[doomed[i]] = ring;
       scl_job_release(in_flight[doomed[i]].id);
       in_flight.delete(doomed[i]);
     end
@@ -776,11 +835,27 @@ module tb_scl;
     id = scl_job_create(a, e, list_log, 1, 'h4321, 0, 1, 0, kind, 300, $urandom(), 0);
   endtask
 
+  task automatic wait_held(input int count);
+    int guard = 0;
+    while (held_done < count && guard < JOB_TIMEOUT) begin
+      @(negedge clk);
+      guard++;
+    end
+  endtask
+
+  task automatic expect_aborted(input string name, input int start, input int count);
+    if (aborted_taken - start != count) begin
+      errors++;
+      $display("  %s: %0d aborted results taken, %0d expected", name, aborted_taken - start, count);
+    end
+  endtask
+
   task automatic abort_tests();
     int id;
     int slot;
     int quiet;
     int guard;
+    int taken_before;
 
     // kill while decoding, once late in the decode and then at random points
     // of the first node operations, each followed by a checked job
@@ -852,20 +927,18 @@ module tb_scl;
     run_job("after_kill_fill", 20, 200, 1, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0BB0);
     wait_idle();
 
-    // results held while the next job starts and finishes, the held result
-    // of the aborted ring is dropped and the other one delivered
+    // Results held while the next job starts and finishes. The held result
+    // of the aborted ring at the head is taken as aborted, and the other one
+    // is delivered.
     hold_ready_low = 1'b1;
     held_done      = 0;
+    taken_before   = aborted_taken;
     forced_ring    = SHM_RING_MAINT;
     run_job("held_aborted", 30, 300, 1, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0CA0);
     forced_ring    = SHM_RING_SEARCH;
     run_job("held_kept", 44, 400, 2, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0CA1);
     forced_ring = -1;
-    guard       = 0;
-    while (held_done < 2 && guard < JOB_TIMEOUT) begin
-      @(negedge clk);
-      guard++;
-    end
+    wait_held(2);
     if (held_done < 2 || !res_valid || status.slot_free != 2'b11) begin
       errors++;
       $display("  held results: %0d decodes finished with the result held, slots free %b", held_done,
@@ -882,7 +955,79 @@ module tb_scl;
     abort_ring(SHM_RING_MAINT, quiet);
     hold_ready_low = 1'b0;
     wait_idle();
-    $display("Results held: %0d decodes finished while the result was not taken", held_done);
+    expect_aborted("head of two held results aborted", taken_before, 1);
+
+    // the second held result aborted, taken after the head
+    hold_ready_low = 1'b1;
+    held_done      = 0;
+    taken_before   = aborted_taken;
+    forced_ring    = SHM_RING_SEARCH;
+    run_job("held_head_kept", 40, 432, 2, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0CB0);
+    forced_ring    = SHM_RING_PBCH;
+    run_job("held_second_aborted", 24, 300, 1, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0CB1);
+    forced_ring = -1;
+    wait_held(2);
+    fork
+      abort_ring(SHM_RING_PBCH, quiet);
+      begin
+        repeat (40) @(negedge clk);
+        hold_ready_low = 1'b0;
+      end
+    join
+    wait_idle();
+    expect_aborted("second of two held results aborted", taken_before, 1);
+
+    // both held results of the aborted ring
+    hold_ready_low = 1'b1;
+    held_done      = 0;
+    taken_before   = aborted_taken;
+    forced_ring    = SHM_RING_UCI;
+    run_job("held_both_aborted", 20, 200, 0, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0CC0);
+    run_job("held_both_aborted", 52, 500, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0CC1);
+    forced_ring = -1;
+    wait_held(2);
+    abort_ring(SHM_RING_UCI, quiet);
+    if (res_valid || status.slot_free != 2'b11) begin
+      errors++;
+      $display("  both held results aborted: result valid %0d, slots free %b", res_valid, status.slot_free);
+    end
+    hold_ready_low = 1'b0;
+    expect_aborted("both held results aborted", taken_before, 2);
+
+    // One abort meets a held result, a slot being loaded and, on the other
+    // ring, a decode. The decode finishes and its result is delivered.
+    hold_ready_low = 1'b1;
+    held_done      = 0;
+    taken_before   = aborted_taken;
+    forced_ring    = SHM_RING_PBCH;
+    run_job("mixed_held", 28, 216, 1, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0CD0);
+    wait_held(1);
+    forced_ring = SHM_RING_SEARCH;
+    run_job("mixed_decoding", 140, 864, 3, KIND_DCI, 300, 1'b1, 0, 1, 0, 1'b0, 'h0CD1);
+    forced_ring = -1;
+    make_job(40, 432, 2, KIND_DCI, id);
+    dispatch("mixed_loading", id, KIND_DCI, 1'b0, 0, 1, 1'b0, SHM_RING_PBCH, 1'b0, 1'b0);
+    slot = last_slot;
+    fork
+      send_construction(id, 1'(slot), 1'b0);
+      send_llrs(id, 1'(slot), 1'b0);
+      begin
+        repeat (6) @(negedge clk);
+        if (!u_dut.busy || !res_valid) begin
+          errors++;
+          $display("  mixed abort: decoding %0d, result held %0d when the abort came", u_dut.busy, res_valid);
+        end
+        abort_ring(SHM_RING_PBCH, quiet);
+      end
+    join
+    if (!u_dut.busy) begin
+      errors++;
+      $display("  mixed abort: the decode of the other ring stopped");
+    end
+    hold_ready_low = 1'b0;
+    wait_idle();
+    expect_aborted("abort of a held result, a loading slot and a decode of the other ring", taken_before, 1);
+    $display("Results held: %0d aborted results taken and discarded", aborted_taken);
   endtask
 
   // ===========================================================================
@@ -910,6 +1055,9 @@ module tb_scl;
     pbch_jobs        = 0;
     held_done        = 0;
     hold_ready_low   = 1'b0;
+    aborted_taken    = 0;
+    aborted_wait     = 0;
+    offer_open       = 1'b0;
     next_py3gpp      = 1'b0;
     ee_pairs         = 0;
     ee_pair_errors   = 0;

@@ -30,7 +30,7 @@ module tb_sclsmoke
   logic            res_valid;
   logic            res_ready;
   shm_dec_result_t res;
-  // only the slot flags of the status are checked here
+  // only the slot flags and the job counter strobe are checked here
   /* verilator lint_off UNUSEDSIGNAL */
   shm_eng_status_t status;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -283,6 +283,7 @@ module tb_sclsmoke
     end
   endtask
 
+  // no ring is aborted here, so every result taken is counted
   task automatic get_result(output shm_dec_result_t r);
     res_ready = 1'b1;
     forever begin
@@ -290,6 +291,11 @@ module tb_sclsmoke
       #0.2;
       taken = res_valid;
       r     = res;
+      if (taken && (r.aborted || !status.job_done)) begin
+        errors++;
+        $display("ERROR result of tag %0d taken with aborted %0b, counted %0b", r.tag, r.aborted,
+                 status.job_done);
+      end
       @(negedge clk);
       if (taken) break;
     end

@@ -86,6 +86,16 @@ void Bench::step(int cycles) {
     mem.sample(top, cycle, !rst_n_);
     lite.sample(top, cycle, !rst_n_);
 
+    if (probe_on) {
+      const uint8_t causes[2] = {top->probe_cause0, top->probe_cause1};
+      for (int e = 0; e < 2; e++) {
+        uint8_t code = causes[e];
+        if (code == 1 && probe_sent >= probe_jobs) code = 5;
+        probe_log[e].push_back(code);
+      }
+      probe_sent += __builtin_popcount(top->probe_sent);
+    }
+
     top->clk = 1;
     top->eval();
 #if VM_TRACE
@@ -96,6 +106,14 @@ void Bench::step(int cycles) {
     if (cycle >= watchdog) throw Hang("watchdog expired at cycle " + std::to_string(cycle));
   }
   check_protocol();
+}
+
+void Bench::probe_begin(uint64_t jobs) {
+  probe_on    = true;
+  probe_start = cycle;
+  probe_jobs  = jobs;
+  probe_sent  = 0;
+  for (auto& log : probe_log) log.clear();
 }
 
 // Reset is asserted between edges, together with the memory model and the register driver.

@@ -106,6 +106,15 @@ class Bench : public shm::MemoryView {
   void     wr(uint32_t addr, uint32_t data, uint8_t strb = 0xF, int skew = 0, uint8_t* resp = nullptr);
   void     wait_op(const LiteHandle& op, const std::string& what);
 
+  // Engine idle causes, one entry a cycle from probe_start while probe_on is
+  // set. Code 5 is code 1 after the last of probe_jobs jobs reached an engine.
+  bool                 probe_on    = false;
+  uint64_t             probe_start = 0;
+  uint64_t             probe_jobs  = 0;
+  uint64_t             probe_sent  = 0;
+  std::vector<uint8_t> probe_log[2];
+  void probe_begin(uint64_t jobs);
+
   // checks
   int  errors = 0;
   void fail(const std::string& what, const std::string& stimulus, const std::string& expected,

@@ -59,6 +59,24 @@ BusyWindow run_and_watch(Bench& bench, Software& sw, uint64_t max_cycles) {
   return window;
 }
 
+// Splits each engine's idle cycles inside the busy window by cause, as
+// percentages of the window.
+void report_idle_split(Bench& bench, const BusyWindow& window, const std::string& name) {
+  static const char* const kCauses[6] = {"busy", "feed", "fill", "held", "start", "tail"};
+  bench.probe_on = false;
+  for (int e = 0; e < bench.engines; e++) {
+    uint64_t count[6] = {};
+    for (uint64_t c = window.first; c < window.last; c++) {
+      const uint64_t index = c - bench.probe_start;
+      if (index < bench.probe_log[e].size()) count[bench.probe_log[e][index]]++;
+    }
+    const double span = static_cast<double>(window.last - window.first);
+    std::printf("  idle split, %s, engine %d:", name.c_str(), e);
+    for (int k = 1; k < 6; k++) std::printf(" %s %.1f%%", kCauses[k], span > 0 ? 100.0 * count[k] / span : 0.0);
+    std::printf("\n");
+  }
+}
+
 }  // namespace
 
 // =============================================================================
@@ -140,6 +158,7 @@ void measure_busy(Bench& bench, int read_latency, const std::string& label) {
       else set.add_noise_at(plan.e, point, 0x1);
     }
     sw.post_search(set.finish(16), false);
+    bench.probe_begin(plans.size());
     const BusyWindow window = run_and_watch(bench, sw, 4000000);
     const double span = static_cast<double>(window.last - window.first);
     double lowest = 1.0;
@@ -148,6 +167,7 @@ void measure_busy(Bench& bench, int read_latency, const std::string& label) {
     const std::string name = "engine busy fraction, " + label + (order ? "random order" : "aggregation-level order");
     if (bench.build == 0) report_figure(name + " (%)", 100.0 * lowest, ">= 92", lowest >= 0.92);
     else report_figure(name + " (%)", 100.0 * lowest, "(small, info)", true);
+    report_idle_split(bench, window, name);
     check_hidden_found(bench, sw.done_jobs.back(), set.hidden);
     sw.check_end();
   }

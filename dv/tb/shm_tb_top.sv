@@ -77,7 +77,12 @@ module shm_tb_top
     output logic                      lite_r_valid,
     input  logic                      lite_r_ready,
 
-    output logic                      irq_o
+    output logic                      irq_o,
+
+    // engine idle causes for the throughput tests
+    output logic [2:0]                probe_cause0,
+    output logic [2:0]                probe_cause1,
+    output logic [1:0]                probe_sent
 );
 
   localparam shm_cfg_t CFG = (BUILD == 1) ? SHM_CFG_SMALL : SHM_CFG_LARGE;
@@ -170,5 +175,39 @@ module shm_tb_top
   assign lite_r_data   = lite_rsp.r.data;
   assign lite_r_resp   = lite_rsp.r.resp;
   assign lite_r_valid  = lite_rsp.r_valid;
+
+  // ===========================================================================
+  // Engine idle causes
+  // ===========================================================================
+
+  // 0 decoding, 1 no slot occupied, 2 slots loading, 3 ready slot with the
+  // result buffer full, 4 ready slot waiting to start
+  logic [1:0][2:0] cause;
+
+  for (genvar e = 0; e < 2; e++) begin : g_probe
+    if (e < CFG.num_engines) begin : g_on
+      always_comb begin
+        if (u_dut.g_engine[e].u_scl.busy) begin
+          cause[e] = 3'd0;
+        end else if (u_dut.g_engine[e].u_scl.occupied == '0) begin
+          cause[e] = 3'd1;
+        end else if (u_dut.g_engine[e].u_scl.slot_ready == '0) begin
+          cause[e] = 3'd2;
+        end else if (u_dut.g_engine[e].u_scl.hold_full) begin
+          cause[e] = 3'd3;
+        end else begin
+          cause[e] = 3'd4;
+        end
+      end
+
+      assign probe_sent[e] = u_dut.job_valid[e] && u_dut.job_ready[e];
+    end else begin : g_off
+      assign cause[e]      = 3'd0;
+      assign probe_sent[e] = 1'b0;
+    end
+  end
+
+  assign probe_cause0 = cause[0];
+  assign probe_cause1 = cause[1];
 
 endmodule

@@ -123,9 +123,10 @@ ReadSeen AxiMem::find_read(uint8_t id, uint32_t addr, uint32_t len, uint64_t fro
     const uint32_t first = read.addr & ~(kBeatBytes - 1);
     if (read.id != id || read.ar_cycle < from) continue;
     if (addr < first || addr + len > first + kBeatBytes * static_cast<uint32_t>(read.beats)) continue;
-    seen.issued   = true;
-    seen.ar_cycle = read.ar_cycle;
-    seen.returned = true;
+    seen.issued         = true;
+    seen.ar_cycle       = read.ar_cycle;
+    seen.ar_valid_cycle = read.ar_valid_cycle;
+    seen.returned       = true;
     for (uint32_t beat = (addr - first) / kBeatBytes; beat <= (addr + len - 1 - first) / kBeatBytes; beat++) {
       if (beat >= read.beat_cycle.size()) {
         seen.returned = false;
@@ -155,6 +156,7 @@ void AxiMem::reset() {
   reads_outstanding   = 0;
   writes_outstanding  = 0;
   aw_held_ = w_held_ = ar_held_ = Held{};
+  ar_raised_ = 0;
 }
 
 std::string AxiMem::state() const {
@@ -178,7 +180,8 @@ void AxiMem::drive(Vshm_tb_top* top) {
   // A beat for an accepted AW is always taken, so that w_early_beats of 0 cannot block W.
   w_ready_  = rng_.percent(cfg.w_ready_pct) &&
              (!aw_q_.empty() || static_cast<int>(w_q_.size()) < cfg.w_early_beats);
-  ar_ready_ = rng_.percent(cfg.ar_ready_pct);
+  const bool ar_closed = now_ >= ar_closed_from_ && now_ < ar_closed_until_;
+  ar_ready_ = rng_.percent(cfg.ar_ready_pct) && !ar_closed;
 
   // write response
   if (!b_valid_ && rng_.percent(cfg.b_valid_pct)) {
@@ -375,6 +378,7 @@ void AxiMem::sample(Vshm_tb_top* top, uint64_t cycle, bool in_reset) {
                                  (uint64_t(top->ar_burst) << 12) | (uint64_t(top->ar_lock) << 16) |
                                  (uint64_t(top->ar_cache) << 20) | (uint64_t(top->ar_prot) << 24) |
                                  (uint64_t(top->ar_qos) << 28)};
+    if (top->ar_valid && !ar_held_.valid) ar_raised_ = cycle;
     check_stable(ar_held_, top->ar_valid, ar_ready_, key, 3, cycle, "AR");
     if (top->ar_valid && ar_ready_) {
       check_ax(cycle, "AR", top->ar_addr, top->ar_len, top->ar_size, top->ar_burst, top->ar_lock,
@@ -382,7 +386,7 @@ void AxiMem::sample(Vshm_tb_top* top, uint64_t cycle, bool in_reset) {
       const uint64_t ready = cycle + rng_.range(cfg.read_latency_min, cfg.read_latency_max);
       read_q_[top->ar_id & 15].push_back(
           {static_cast<uint8_t>(top->ar_id), top->ar_addr, top->ar_len, 0, ready, reads.size()});
-      reads.push_back({static_cast<uint8_t>(top->ar_id), top->ar_addr, top->ar_len + 1, cycle});
+      reads.push_back({static_cast<uint8_t>(top->ar_id), top->ar_addr, top->ar_len + 1, cycle, ar_raised_});
       if (++reads_outstanding > kMaxOutstanding)
         violation(cycle, "more than eight read bursts outstanding");
       if (reads_outstanding > peak_reads) peak_reads = reads_outstanding;

@@ -60,7 +60,8 @@ struct ReadLog {
   uint8_t               id;
   uint32_t              addr;
   int                   beats;
-  uint64_t              ar_cycle;
+  uint64_t              ar_cycle;         // handshake
+  uint64_t              ar_valid_cycle;   // ARVALID first raised for this burst
   std::vector<uint64_t> beat_cycle = {};
   std::vector<uint8_t>  beat_resp  = {};
 };
@@ -76,11 +77,12 @@ struct ReadStall {
 
 // what the log says of the bytes [addr, addr + len) read on `id` from cycle `from` on
 struct ReadSeen {
-  bool     issued   = false;   // AR accepted
-  bool     returned = false;   // every beat holding the bytes taken
-  bool     error    = false;   // SLVERR or DECERR on one of those beats
-  uint64_t ar_cycle = 0;
-  uint64_t r_cycle  = 0;       // last beat holding the bytes
+  bool     issued         = false;   // AR accepted
+  bool     returned       = false;   // every beat holding the bytes taken
+  bool     error          = false;   // SLVERR or DECERR on one of those beats
+  uint64_t ar_cycle       = 0;
+  uint64_t ar_valid_cycle = 0;       // ARVALID first raised
+  uint64_t r_cycle        = 0;       // last beat holding the bytes
 };
 
 // =============================================================================
@@ -112,6 +114,12 @@ class AxiMem {
   int  stall_reads(uint32_t lo, uint32_t hi, int id = -1);
   void release_stall(int handle) { stalls_[handle].active = false; }
   bool stalled(const ReadLog& read) const;
+
+  // ARREADY held low in cycles [from, until), on top of the random stalls
+  void close_ar(uint64_t from, uint64_t until) {
+    ar_closed_from_  = from;
+    ar_closed_until_ = until;
+  }
 
   // first read on `id` holding [addr, addr + len) whose AR was taken in `from` or later
   ReadSeen find_read(uint8_t id, uint32_t addr, uint32_t len, uint64_t from) const;
@@ -198,6 +206,9 @@ class AxiMem {
   int                    r_lock_id_ = -1;   // burst in progress when not interleaving
 
   Held aw_held_, w_held_, ar_held_;
+  uint64_t ar_raised_       = 0;
+  uint64_t ar_closed_from_  = 0;
+  uint64_t ar_closed_until_ = 0;
 };
 
 }  // namespace shm_tb

@@ -291,15 +291,17 @@ SHM_TEST(enable_clear, 2000000) {
     bench.step(1500);
     sw.service();
 
+    // An AR raised by the cycle after the write may be taken later and is processed.
     int fetched = 0, late = 0;
     for (size_t i = reads_before; i < bench.mem.reads.size(); i++) {
-      if (bench.mem.reads[i].id != 0) continue;
-      fetched++;
-      late += bench.mem.reads[i].ar_cycle > stop->accept_cycle + 1;
+      const ReadLog& read = bench.mem.reads[i];
+      if (read.id != 0 || ring_of(read.addr) != 3) continue;
+      if (read.ar_valid_cycle > stop->accept_cycle + 1) late++;
+      else fetched += read.beats * 16 / shm::kDescBytes;
     }
     if (late)
-      bench.fail("descriptor read after the enable was cleared", hex32(addr) + " written 0",
-                 "no read after the write", std::to_string(late) + " reads");
+      bench.fail("descriptor AR raised after the enable was cleared", hex32(addr) + " written 0",
+                 "none raised after cycle " + std::to_string(stop->accept_cycle + 1), std::to_string(late) + " reads");
     const int done = static_cast<int>(static_cast<uint16_t>(sw.completed[3] - (sw.prod[3] - 16)));
     bench.check_eq("descriptors fetched before the clear were processed", fetched, done, hex32(addr) + " written 0");
     bench.wr(addr, 1);

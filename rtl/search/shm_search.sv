@@ -52,6 +52,9 @@ module shm_search
     output logic                                 rrec_req_valid_o,
     input  logic                                 rrec_req_ready_i,
     output shm_rrec_req_t                        rrec_req_o,
+    output logic                                 rrec_bind_valid_o,
+    input  logic                                 rrec_bind_ready_i,
+    output shm_rrec_bind_t                       rrec_bind_o,
     input  logic                                 res_valid_i        [CFG.num_engines],
     output logic                                 res_ready_o        [CFG.num_engines],
     input  shm_dec_result_t                      res_i              [CFG.num_engines],
@@ -397,56 +400,92 @@ module shm_search
   );
 
   // ===========================================================================
+  // Jobs waiting for dispatch
+  // ===========================================================================
+
+  logic                         flush_valid;
+  logic         [SHM_WIN_W-1:0] flush_tag;
+  logic                         pick_valid;
+  logic                         pick_take;
+  shm_dec_job_t                 pick_job;
+  logic                         pool_busy;
+  logic         [SHM_WIN_W-1:0] release_tag;
+
+  shm_search_pool #(
+      .CFG(CFG)
+  ) u_pool (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .abort_i      (abort_search),
+      .busy_o       (pool_busy),
+      .in_valid_i   (queue_valid),
+      .in_ready_o   (queue_ready),
+      .in_job_i     (queue_job),
+      .in_ctx_i     (queue_ctx),
+      .tail_i       (alloc_tag),
+      .stop_i       (stop_q),
+      .failed_i     (failed_q),
+      .stop_valid_i (stop_valid),
+      .stop_ctx_i   (stop_ctx),
+      .stop_tag_i   (release_tag),
+      .flush_valid_o(flush_valid),
+      .flush_tag_o  (flush_tag),
+      .pick_valid_o (pick_valid),
+      .pick_take_i  (pick_take),
+      .pick_job_o   (pick_job)
+  );
+
+  // ===========================================================================
   // Dispatch
   // ===========================================================================
 
-  logic                 flush_valid;
-  logic [SHM_WIN_W-1:0] flush_tag;
   logic                 launch_valid;
   logic [SHM_WIN_W-1:0] launch_tag;
+  logic [          1:0] feed_busy;
   logic [          1:0] dispatch_busy;
   logic                 release_valid;
   logic [SHM_ENG_W-1:0] release_engine;
-  logic [SHM_WIN_W-1:0] release_tag;
   logic                 unhold_valid;
   logic [SHM_WIN_W-1:0] unhold_tag;
 
   shm_search_dispatch #(
       .CFG(CFG)
   ) u_dispatch (
-      .clk             (clk),
-      .rst_ni          (rst_ni),
-      .in_valid_i      (queue_valid),
-      .in_ready_o      (queue_ready),
-      .in_job_i        (queue_job),
-      .in_ctx_i        (queue_ctx),
-      .pbch_valid_i    (pbch_job_valid),
-      .pbch_ready_o    (pbch_job_ready),
-      .pbch_job_i      (pbch_job),
-      .ring_prio_i     (ring_prio_i),
-      .abort_i         (abort_i),
-      .stop_i          (stop_q),
-      .flush_valid_o   (flush_valid),
-      .flush_tag_o     (flush_tag),
-      .launch_valid_o  (launch_valid),
-      .launch_tag_o    (launch_tag),
-      .release_valid_i (release_valid),
-      .release_engine_i(release_engine),
-      .release_tag_i   (release_tag),
-      .unhold_valid_o  (unhold_valid),
-      .unhold_tag_o    (unhold_tag),
-      .job_valid_o     (job_valid_o),
-      .job_ready_i     (job_ready_i),
-      .job_o           (job_o),
-      .eng_status_i    (eng_status_i),
-      .cons_req_valid_o(cons_req_valid_o),
-      .cons_req_ready_i(cons_req_ready_i),
-      .cons_req_o      (cons_req_o),
-      .rrec_req_valid_o(rrec_req_valid_o),
-      .rrec_req_ready_i(rrec_req_ready_i),
-      .rrec_req_o      (rrec_req_o),
-      .busy_o          (dispatch_busy)
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .pick_valid_i     (pick_valid),
+      .pick_take_o      (pick_take),
+      .pick_job_i       (pick_job),
+      .pbch_valid_i     (pbch_job_valid),
+      .pbch_ready_o     (pbch_job_ready),
+      .pbch_job_i       (pbch_job),
+      .ring_prio_i      (ring_prio_i),
+      .abort_i          (abort_i),
+      .launch_valid_o   (launch_valid),
+      .launch_tag_o     (launch_tag),
+      .release_valid_i  (release_valid),
+      .release_engine_i (release_engine),
+      .release_tag_i    (release_tag),
+      .unhold_valid_o   (unhold_valid),
+      .unhold_tag_o     (unhold_tag),
+      .job_valid_o      (job_valid_o),
+      .job_ready_i      (job_ready_i),
+      .job_o            (job_o),
+      .eng_status_i     (eng_status_i),
+      .cons_req_valid_o (cons_req_valid_o),
+      .cons_req_ready_i (cons_req_ready_i),
+      .cons_req_o       (cons_req_o),
+      .rrec_req_valid_o (rrec_req_valid_o),
+      .rrec_req_ready_i (rrec_req_ready_i),
+      .rrec_req_o       (rrec_req_o),
+      .rrec_bind_valid_o(rrec_bind_valid_o),
+      .rrec_bind_ready_i(rrec_bind_ready_i),
+      .rrec_bind_o      (rrec_bind_o),
+      .busy_o           (feed_busy)
   );
+
+  // jobs in the pool count as queued on the search ring
+  assign dispatch_busy = feed_busy | {1'b0, pool_busy};
 
   // ===========================================================================
   // Reorder window and hit records

@@ -10,18 +10,14 @@ module shm_search_dispatch
 ) (
     input  logic                                 clk,
     input  logic                                 rst_ni,
-    input  logic                                 in_valid_i,
-    output logic                                 in_ready_o,
-    input  shm_dec_job_t                         in_job_i,
-    input  logic                                 in_ctx_i,
+    input  logic                                 pick_valid_i,
+    output logic                                 pick_take_o,
+    input  shm_dec_job_t                         pick_job_i,
     input  logic                                 pbch_valid_i,
     output logic                                 pbch_ready_o,
     input  shm_dec_job_t                         pbch_job_i,
     input  logic            [SHM_RINGS-1:0][1:0] ring_prio_i,
     input  logic            [SHM_RINGS-1:0]      abort_i,
-    input  logic            [          1:0]      stop_i,
-    output logic                                 flush_valid_o,
-    output logic            [SHM_WIN_W-1:0]      flush_tag_o,
     output logic                                 launch_valid_o,
     output logic            [SHM_WIN_W-1:0]      launch_tag_o,
     input  logic                                 release_valid_i,
@@ -29,16 +25,19 @@ module shm_search_dispatch
     input  logic            [SHM_WIN_W-1:0]      release_tag_i,
     output logic                                 unhold_valid_o,
     output logic            [SHM_WIN_W-1:0]      unhold_tag_o,
-    output logic                                 job_valid_o     [CFG.num_engines],
-    input  logic                                 job_ready_i     [CFG.num_engines],
-    output shm_slot_job_t                        job_o           [CFG.num_engines],
-    input  shm_eng_status_t                      eng_status_i    [CFG.num_engines],
+    output logic                                 job_valid_o      [CFG.num_engines],
+    input  logic                                 job_ready_i      [CFG.num_engines],
+    output shm_slot_job_t                        job_o            [CFG.num_engines],
+    input  shm_eng_status_t                      eng_status_i     [CFG.num_engines],
     output logic                                 cons_req_valid_o,
     input  logic                                 cons_req_ready_i,
     output shm_cons_req_t                        cons_req_o,
     output logic                                 rrec_req_valid_o,
     input  logic                                 rrec_req_ready_i,
     output shm_rrec_req_t                        rrec_req_o,
+    output logic                                 rrec_bind_valid_o,
+    input  logic                                 rrec_bind_ready_i,
+    output shm_rrec_bind_t                       rrec_bind_o,
     output logic            [          1:0]      busy_o
 );
 
@@ -203,29 +202,42 @@ module shm_search_dispatch
   end
 
   // ===========================================================================
-  // Job register
+  // Prefetch
   // ===========================================================================
 
-  logic         cons_full;
-  logic         rrec_full;
-  logic         launch;
-  logic         flush;
-  logic         search_go;
-  logic         pbch_go;
-  logic         prefer_pbch;
-  logic         take_pbch;
-  logic         last_pbch_q;
-  shm_dec_job_t launch_job;
+  // A job is dispatched when rate recovery takes its prefetch request. The
+  // request is raised only while rate recovery is ready, so it is taken in
+  // the cycle in which the job is chosen and never waits on the port, where
+  // an LLR error or an abort could make it stale.
 
-  // Jobs of a set that has seen an LLR error are marked done without being
-  // sent. Their results would be discarded anyway, and the window entry must
-  // not wait for a result that never comes.
-  assign flush = in_valid_i && !out_valid_q && stop_i[in_ctx_i] && !abort_i[SHM_RING_SEARCH];
+  localparam int unsigned Buffers = CFG.llr_buffers;
+
+  logic                       search_go;
+  logic                       pbch_go;
+  logic                       prefer_pbch;
+  logic                       take_pbch;
+  logic                       last_pbch_q;
+  logic                       fetch_ok;
+  logic                       fetch;
+  shm_dec_job_t               fetch_job;
+
+  // prefetched jobs in dispatch order, waiting for a slot
+  shm_dec_job_t               wait_job_q   [Buffers];
+  logic         [Buffers-1:0] wait_valid_q;
+  logic         [Buffers-1:0] wait_drop_q;
+  logic         [Buffers-1:0] wait_head_q;
+  logic         [Buffers-1:0] wait_tail_q;
+  shm_dec_job_t               head_job;
+  logic                       head_valid;
+  logic                       head_drop;
+  logic                       head_live;
+  logic                       discard;
+  logic                       launch;
+
+  assign search_go = pick_valid_i;
+  assign pbch_go   = pbch_valid_i && !abort_i[SHM_RING_PBCH];
 
   // ring choice, equal priorities take turns
-  assign search_go = in_valid_i && !stop_i[in_ctx_i] && !abort_i[SHM_RING_SEARCH];
-  assign pbch_go = pbch_valid_i && !abort_i[SHM_RING_PBCH];
-
   always_comb begin
     if (ring_prio_i[SHM_RING_PBCH] != ring_prio_i[SHM_RING_SEARCH]) begin
       prefer_pbch = ring_prio_i[SHM_RING_PBCH] > ring_prio_i[SHM_RING_SEARCH];
@@ -234,27 +246,107 @@ module shm_search_dispatch
     end
   end
 
-  assign take_pbch = pbch_go && (!search_go || prefer_pbch);
-  assign launch_job = take_pbch ? pbch_job_i : in_job_i;
-  assign launch = (search_go || pbch_go) && !out_valid_q && pick_any && !cons_full && !rrec_full;
+  assign take_pbch        = pbch_go && (!search_go || prefer_pbch);
+  assign fetch_job        = take_pbch ? pbch_job_i : pick_job_i;
+  assign fetch_ok         = (search_go || pbch_go) && ((wait_valid_q & wait_tail_q) == '0);
+  assign fetch            = fetch_ok && rrec_req_ready_i;
 
-  assign in_ready_o = flush || (launch && !take_pbch);
-  assign pbch_ready_o = launch && take_pbch;
+  assign rrec_req_valid_o = fetch;
+  assign pick_take_o      = fetch && !take_pbch;
+  assign pbch_ready_o     = fetch && take_pbch;
 
-  assign flush_valid_o = flush;
-  assign flush_tag_o = in_job_i.tag;
+  always_comb begin
+    rrec_req_o          = '0;
+    rrec_req_o.ring     = fetch_job.ring;
+    rrec_req_o.llr_addr = fetch_job.llr_addr;
+    rrec_req_o.e        = fetch_job.e;
+    rrec_req_o.n_log    = fetch_job.n_log;
+    rrec_req_o.rm_mode  = fetch_job.rm_mode;
+  end
+
+  // An unbound job of an aborting ring is dropped in every cycle of the
+  // abort, as rate recovery drops it. A dropped job leaves from the head,
+  // one a cycle, without a bind. Head and tail are one-hot, because the
+  // queue has as many entries as there are LLR buffers.
+  always_comb begin
+    head_job = wait_job_q[0];
+    for (int b = 1; b < Buffers; b++) begin
+      if (wait_head_q[b]) begin
+        head_job = wait_job_q[b];
+      end
+    end
+  end
+
+  assign head_valid = (wait_valid_q & wait_head_q) != '0;
+  assign head_drop  = (wait_drop_q & wait_head_q) != '0;
+  assign head_live  = head_valid && !head_drop && !abort_i[head_job.ring];
+  assign discard    = head_valid && head_drop;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q <= '0;
+      wait_drop_q  <= '0;
+      wait_head_q  <= Buffers'(1);
+      wait_tail_q  <= Buffers'(1);
+      last_pbch_q  <= 1'b0;
+    end else begin
+      for (int b = 0; b < Buffers; b++) begin
+        if (wait_valid_q[b] && abort_i[wait_job_q[b].ring]) begin
+          wait_drop_q[b] <= 1'b1;
+        end
+        if ((launch || discard) && wait_head_q[b]) begin
+          wait_valid_q[b] <= 1'b0;
+        end
+        if (fetch && wait_tail_q[b]) begin
+          wait_valid_q[b] <= 1'b1;
+          wait_drop_q[b]  <= 1'b0;
+        end
+      end
+      if (launch || discard) begin
+        wait_head_q <= {wait_head_q[Buffers-2:0], wait_head_q[Buffers-1]};
+      end
+      if (fetch) begin
+        wait_tail_q <= {wait_tail_q[Buffers-2:0], wait_tail_q[Buffers-1]};
+        last_pbch_q <= take_pbch;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Buffers; b++) begin
+      if (fetch && wait_tail_q[b]) begin
+        wait_job_q[b] <= fetch_job;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Job register and bind
+  // ===========================================================================
+
+  // The oldest prefetched job takes a slot when one is free. The bind names
+  // the slot to rate recovery in that cycle, and the job is offered to the
+  // engine in the next. The bind is raised only while rate recovery is
+  // ready, so that it is never held into a cycle of an abort.
+
+  logic cons_full;
+
+  assign launch = head_live && !out_valid_q && pick_any && !cons_full && rrec_bind_ready_i;
+
+  assign rrec_bind_valid_o = launch;
+  assign rrec_bind_o.engine = pick_engine;
+  assign rrec_bind_o.slot = pick_slot;
+
   assign launch_valid_o = launch;
-  assign launch_tag_o = launch_job.tag;
+  assign launch_tag_o = head_job.tag;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
       out_engine_q <= '0;
-      last_pbch_q  <= 1'b0;
     end else if (launch) begin
       out_valid_q  <= 1'b1;
       out_engine_q <= pick_engine;
-      last_pbch_q  <= take_pbch;
     end else if (sent) begin
       out_valid_q <= 1'b0;
     end
@@ -263,46 +355,35 @@ module shm_search_dispatch
   always_ff @(posedge clk) begin
     if (launch) begin
       out_q.slot <= pick_slot;
-      out_q.job  <= launch_job;
+      out_q.job  <= head_job;
     end
   end
 
   // ===========================================================================
-  // Construction and rate-recovery requests
+  // Construction requests
   // ===========================================================================
 
   shm_cons_req_t cons_req;
-  shm_rrec_req_t rrec_req;
 
   always_comb begin
-    cons_req          = '0;
-    cons_req.ring     = out_q.job.ring;
-    cons_req.engine   = out_engine_q;
-    cons_req.slot     = out_q.slot;
-    cons_req.encode   = 1'b0;
-    cons_req.ilv_en   = 1'b1;
-    cons_req.k        = SHM_ENC_K_W'(out_q.job.k);
-    cons_req.e        = out_q.job.e;
-    cons_req.n_log    = out_q.job.n_log;
-    cons_req.rm_mode  = out_q.job.rm_mode;
-    cons_req.a        = out_q.job.a;
-    cons_req.a_pad    = out_q.job.a_pad;
-    cons_req.crc_dci  = !out_q.job.pbch;
-    cons_req.n_pc     = 2'd0;
-    cons_req.n_pc_wm  = 1'b0;
-
-    rrec_req          = '0;
-    rrec_req.ring     = out_q.job.ring;
-    rrec_req.engine   = out_engine_q;
-    rrec_req.slot     = out_q.slot;
-    rrec_req.llr_addr = out_q.job.llr_addr;
-    rrec_req.e        = out_q.job.e;
-    rrec_req.n_log    = out_q.job.n_log;
-    rrec_req.rm_mode  = out_q.job.rm_mode;
+    cons_req         = '0;
+    cons_req.ring    = out_q.job.ring;
+    cons_req.engine  = out_engine_q;
+    cons_req.slot    = out_q.slot;
+    cons_req.encode  = 1'b0;
+    cons_req.ilv_en  = 1'b1;
+    cons_req.k       = SHM_ENC_K_W'(out_q.job.k);
+    cons_req.e       = out_q.job.e;
+    cons_req.n_log   = out_q.job.n_log;
+    cons_req.rm_mode = out_q.job.rm_mode;
+    cons_req.a       = out_q.job.a;
+    cons_req.a_pad   = out_q.job.a_pad;
+    cons_req.crc_dci = !out_q.job.pbch;
+    cons_req.n_pc    = 2'd0;
+    cons_req.n_pc_wm = 1'b0;
   end
 
   logic cons_in_ready;
-  logic rrec_in_ready;
 
   // unused status outputs of the queue are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -323,24 +404,6 @@ module shm_search_dispatch
       .full_o     (cons_full),
       .empty_o    ()
   );
-
-  shm_fifo #(
-      .T    (shm_rrec_req_t),
-      .DEPTH(ReqDepth)
-  ) u_rrec_queue (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (sent),
-      .in_ready_o (rrec_in_ready),
-      .in_data_i  (rrec_req),
-      .out_valid_o(rrec_req_valid_o),
-      .out_ready_i(rrec_req_ready_i),
-      .out_data_o (rrec_req_o),
-      .count_o    (),
-      .full_o     (rrec_full),
-      .empty_o    ()
-  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ===========================================================================
@@ -349,18 +412,18 @@ module shm_search_dispatch
 
   localparam int unsigned ReqCountW = $clog2(ReqDepth + 1);
 
-  logic [ReqCountW-1:0] cons_count_q[2];
-  logic [ReqCountW-1:0] rrec_count_q[2];
+  logic [ReqCountW-1:0] cons_count_q [2];
   logic                 cons_pop;
-  logic                 rrec_pop;
   logic [          1:0] killed_ring;
+  logic [          1:0] waiting_ring;
 
   assign cons_pop = cons_req_valid_o && cons_req_ready_i;
-  assign rrec_pop = rrec_req_valid_o && rrec_req_ready_i;
 
-  // a killed slot keeps its ring busy until it is freed
+  // A killed slot keeps its ring busy until it is freed. A dropped job
+  // waiting for the head does not, because nothing is left to do for it.
   always_comb begin
-    killed_ring = '0;
+    killed_ring  = '0;
+    waiting_ring = '0;
     for (int e = 0; e < NE; e++) begin
       for (int s = 0; s < SHM_SLOTS; s++) begin
         if (killed_q[e][s]) begin
@@ -368,31 +431,30 @@ module shm_search_dispatch
         end
       end
     end
+    for (int b = 0; b < Buffers; b++) begin
+      if (wait_valid_q[b] && !wait_drop_q[b]) begin
+        waiting_ring[wait_job_q[b].ring[0]] = 1'b1;
+      end
+    end
   end
 
   for (genvar r = 0; r < 2; r++) begin : g_ring
     logic cons_push_mine;
     logic cons_pop_mine;
-    logic rrec_push_mine;
-    logic rrec_pop_mine;
 
     assign cons_push_mine = sent && (cons_req.ring == SHM_RING_W'(r));
     assign cons_pop_mine  = cons_pop && (cons_req_o.ring == SHM_RING_W'(r));
-    assign rrec_push_mine = sent && (rrec_req.ring == SHM_RING_W'(r));
-    assign rrec_pop_mine  = rrec_pop && (rrec_req_o.ring == SHM_RING_W'(r));
 
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
         cons_count_q[r] <= '0;
-        rrec_count_q[r] <= '0;
       end else begin
         cons_count_q[r] <= cons_count_q[r] + ReqCountW'(cons_push_mine) - ReqCountW'(cons_pop_mine);
-        rrec_count_q[r] <= rrec_count_q[r] + ReqCountW'(rrec_push_mine) - ReqCountW'(rrec_pop_mine);
       end
     end
 
     assign busy_o[r] = (out_valid_q && (out_q.job.ring == SHM_RING_W'(r)))
-        || (cons_count_q[r] != '0) || (rrec_count_q[r] != '0) || killed_ring[r];
+        || (cons_count_q[r] != '0) || killed_ring[r] || waiting_ring[r];
   end
 
   // ===========================================================================
@@ -445,8 +507,59 @@ module shm_search_dispatch
     end
   end
 
+  // Each prefetched job leaves the queue once, bound or dropped. A dropped
+  // one is never bound, and no job is bound while its ring aborts.
+  localparam int unsigned TallyW = 8;
+
+  logic [TallyW-1:0] fetched_q;
+  logic [TallyW-1:0] left_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetched_q <= '0;
+      left_q    <= '0;
+    end else begin
+      fetched_q <= fetched_q + TallyW'(fetch);
+      left_q    <= left_q + TallyW'(launch) + TallyW'(discard);
+    end
+  end
+
+  logic [TallyW-1:0] queued;
+  int unsigned unbound;
+
+  assign queued  = TallyW'($countones(wait_valid_q));
+  assign unbound = $countones(wait_valid_q & ~wait_drop_q);
+
+  bound_or_dropped_once :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      !(launch && discard) && (fetched_q - left_q == queued));
+
+  unbound_within_buffers :
+  assert property (@(posedge clk) disable iff (!rst_ni) unbound <= Buffers);
+
+  bind_of_live_head :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      rrec_bind_valid_o |-> head_valid && !head_drop && !abort_i[head_job.ring]);
+
+  for (genvar b = 0; b < Buffers; b++) begin : g_wait_check
+    dropped_in_abort :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        wait_valid_q[b] && abort_i[wait_job_q[b].ring] |=> wait_drop_q[b] || !wait_valid_q[b]);
+  end
+
+  pointers_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_ni) $onehot(
+      wait_head_q
+  ) && $onehot(
+      wait_tail_q
+  ));
+
+  fetch_with_room :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      fetch |-> ((wait_valid_q & wait_tail_q) == '0) && !abort_i[fetch_job.ring]);
+
   requests_fit :
-  assert property (@(posedge clk) disable iff (!rst_ni) sent |-> cons_in_ready && rrec_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_ni) sent |-> cons_in_ready);
 
   no_release_idle :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -462,12 +575,10 @@ module shm_search_dispatch
 
   search_job_ring :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      in_valid_i |-> !in_job_i.pbch && (in_job_i.ring == SHM_RING_W'(SHM_RING_SEARCH)));
+      pick_valid_i |-> !pick_job_i.pbch && (pick_job_i.ring == SHM_RING_W'(SHM_RING_SEARCH)));
 
-  // a stopped search job may be flushed beside a PBCH launch
-  one_launch :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      !(in_ready_o && !flush_valid_o && pbch_ready_o));
+  one_fetch :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(pick_take_o && pbch_ready_o));
 `endif
 
 endmodule

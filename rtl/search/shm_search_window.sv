@@ -199,12 +199,17 @@ module shm_search_window
   end
 
   // A result whose entry was dropped by an abort, or whose tag is held, is
-  // taken from the engine and thrown away without touching the entry.
+  // taken from the engine and thrown away without touching the entry. One
+  // marked aborted touches nothing at all, because its slot and tag were
+  // given back when the engine dropped the job, and the tag may already
+  // belong to a new job.
+  logic res_live;
   logic res_keep;
   logic res_ring;
 
+  assign res_live = res_take && !res.aborted;
   assign res_ring = pbch_q[res.tag];
-  assign res_keep = res_take && !drop_q[res.tag] && !held_q[res.tag]
+  assign res_keep = res_live && !drop_q[res.tag] && !held_q[res.tag]
       && !abort_i[res_ring ? SHM_RING_PBCH : SHM_RING_SEARCH];
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -249,13 +254,13 @@ module shm_search_window
         if (aborted[t]) begin
           drop_q[t] <= 1'b1;
           done_q[t] <= 1'b1;
-          held_q[t] <= launched_q[t] && !(res_take && (res.tag == SHM_WIN_W'(t)));
+          held_q[t] <= launched_q[t] && !(res_live && (res.tag == SHM_WIN_W'(t)));
         end else if (unhold_valid_i && (unhold_tag_i == SHM_WIN_W'(t))) begin
           held_q[t]     <= 1'b0;
           launched_q[t] <= 1'b0;
         end
       end
-      if (res_take) begin
+      if (res_live) begin
         launched_q[res.tag] <= 1'b0;
         if (!aborted[res.tag]) begin
           held_q[res.tag] <= 1'b0;
@@ -264,7 +269,7 @@ module shm_search_window
     end
   end
 
-  assign release_valid_o  = res_take;
+  assign release_valid_o  = res_live;
   assign release_engine_o = res_engine;
   assign release_tag_o    = res.tag;
 
@@ -496,7 +501,14 @@ module shm_search_window
 
   result_once :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      res_take |-> launched_q[res.tag] && (held_q[res.tag] || !done_q[res.tag]));
+      res_live |-> launched_q[res.tag] && (held_q[res.tag] || !done_q[res.tag]));
+
+  // an aborted result is taken within one cycle per engine
+  for (genvar e = 0; e < NE; e++) begin : g_aborted_check
+    aborted_taken :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        alive_q && res_valid_i[e] && res_i[e].aborted |-> ##[0:NE-1] res_ready_o[e]);
+  end
 
   held_launched :
   assert property (@(posedge clk) disable iff (!rst_ni) (held_q & ~launched_q) == '0);

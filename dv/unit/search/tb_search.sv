@@ -73,19 +73,22 @@ module tb_search;
   shm_dma_wr_dat_t                      wd;
   logic                                 ws_valid;
   shm_dma_wr_rsp_t                      ws;
-  logic                                 job_valid [NE];
-  logic                                 job_ready [NE];
-  shm_slot_job_t                        job       [NE];
+  logic                                 job_valid  [NE];
+  logic                                 job_ready  [NE];
+  shm_slot_job_t                        job        [NE];
   logic                                 cq_valid;
   logic                                 cq_ready;
   shm_cons_req_t                        cq;
   logic                                 rr_valid;
   logic                                 rr_ready;
   shm_rrec_req_t                        rr;
-  logic                                 res_valid [NE];
-  logic                                 res_ready [NE];
-  shm_dec_result_t                      res       [NE];
-  shm_eng_status_t                      eng_status[NE];
+  logic                                 rb_valid;
+  logic                                 rb_ready;
+  shm_rrec_bind_t                       rb;
+  logic                                 res_valid  [NE];
+  logic                                 res_ready  [NE];
+  shm_dec_result_t                      res        [NE];
+  shm_eng_status_t                      eng_status [NE];
   logic                                 pb_valid;
   logic                                 pb_ready;
   shm_pbch_desc_t                       pb;
@@ -101,7 +104,7 @@ module tb_search;
   shm_dma_wr_dat_t                      pd;
   logic                                 ps_valid;
   shm_dma_wr_rsp_t                      ps;
-  logic            [SHM_RINGS-1:0]      abort;
+  logic            [SHM_RINGS-1:0]      abort = '0;
   logic            [SHM_RINGS-1:0]      busy;
 
   shm_search #(
@@ -151,6 +154,9 @@ module tb_search;
       .rrec_req_valid_o   (rr_valid),
       .rrec_req_ready_i   (rr_ready),
       .rrec_req_o         (rr),
+      .rrec_bind_valid_o  (rb_valid),
+      .rrec_bind_ready_i  (rb_ready),
+      .rrec_bind_o        (rb),
       .res_valid_i        (res_valid),
       .res_ready_o        (res_ready),
       .res_i              (res),
@@ -204,13 +210,16 @@ module tb_search;
     logic          [255:0] exp_rec     [ $];
     shm_cpl_req_t          exp_cpl;
     int                    exp_jobs;
+    // expansion index of each decoded job, and the jobs up to a failing one
+    int                    order[logic       [53:0]];
+    logic          [ 53:0] must_keys   [ $];
   endclass
   /* verilator lint_on DECLFILENAME */
   /* verilator lint_on UNUSEDSIGNAL */
 
   set_c             sets          [$];
   outcome_c         outcomes      [logic [53:0]];
-  int               dispatched    [logic [61:0]];
+  int               dispatched    [logic [69:0]];
   logic     [127:0] cand_mem      [logic [31:0]];
   bit               cand_err_at   [logic [31:0]];
   bit               hit_err_at    [logic [31:0]];
@@ -295,6 +304,8 @@ module tb_search;
     logic [7:0] fail_j;
     s.exp_rec.delete();
     s.exp_jobs = 0;
+    s.order.delete();
+    s.must_keys.delete();
     skipped = 0;
     hits = 0;
     overflow = 0;
@@ -317,7 +328,11 @@ module tb_search;
           skipped++;
           continue;
         end
-        if (!failed) s.exp_jobs++;
+        s.order[key] = s.order.num();
+        if (!failed) begin
+          s.exp_jobs++;
+          s.must_keys.push_back(key);
+        end
         if (!outcomes.exists(key)) begin
           outcome_c o;
           int r;
@@ -362,6 +377,7 @@ module tb_search;
     s.exp_cpl.fail_idx = 8'hFF;
     if (s.cand_err) begin
       s.exp_rec.delete();
+      s.must_keys.delete();
       s.exp_jobs = 0;
       s.exp_cpl.status = SHM_ST_READ_ERR;
       s.exp_cpl.count = '0;
@@ -820,11 +836,16 @@ module tb_search;
     end
   end
 
-  int prio_timer = 0;
+  int       prio_timer = 0;
+  bit       prio_force = 0;
+  bit [1:0] prio_forced    [2];
 
   always @(posedge clk) begin
     if (!rst_ni) begin
       ring_prio <= '0;
+    end else if (prio_force) begin
+      ring_prio[0] <= prio_forced[0];
+      ring_prio[1] <= prio_forced[1];
     end else if (prio_timer == 0) begin
       for (int r = 0; r < SHM_RINGS; r++) ring_prio[r] <= 2'($urandom_range(0, 3));
       if ($urandom_range(0, 2) == 0) ring_prio[1] <= ring_prio[0];
@@ -989,46 +1010,50 @@ module tb_search;
   // Engines and slot preparation
   // ===========================================================================
 
-  bit                           eng_busy         [NE] [2];
-  shm_dec_job_t                 eng_job          [NE] [2];
-  bit                           eng_cons         [NE] [2];
-  bit                           eng_rrec         [NE] [2];
-  longint                       eng_ready        [NE] [2];
-  int                           eng_res_slot     [NE];
-  bit                           in_engine        [16];
-  logic         [         15:0] eng_remaining    [NE];
-  int                           eng_linger       [NE];
-  int                           tag_set          [16];
-  bit                           eng_dead         [NE] [2];
-  int                           abort_age        [ 2];
-  int                           abort_delay      [ 2];
-  bit                           eng_abort        [ 2];
-  int                           kills = 0;
-  int                           late_results = 0;
-  int                           dead_age         [NE] [2];
-  logic         [SHM_WIN_W-1:0] dead_tag         [NE] [2];
-  int                           slot_reuse = 0;
-  int                           tag_reuse = 0;
-  bit                           tag_was_held     [16];
+  bit                              eng_busy              [NE]           [2];
+  shm_dec_job_t                    eng_job               [NE]           [2];
+  bit                              eng_cons              [NE]           [2];
+  bit                              eng_rrec              [NE]           [2];
+  longint                          eng_ready             [NE]           [2];
+  int                              eng_res_slot          [NE];
+  bit                              in_engine             [16];
+  logic            [         15:0] eng_remaining         [NE];
+  int                              eng_linger            [NE];
+  int                              tag_set               [16];
+  bit                              eng_dead              [NE]           [2];
+  int                              abort_age             [ 2];
+  int                              abort_delay           [ 2];
+  logic            [          1:0] eng_sees;
+  int                              kills = 0;
+  int                              late_results = 0;
+  int                              dead_age              [NE]           [2];
+  logic            [SHM_WIN_W-1:0] dead_tag              [NE]           [2];
+  int                              slot_reuse = 0;
+  int                              tag_reuse = 0;
+  bit                              tag_was_held          [16];
+  shm_dec_result_t                 res_q                 [NE];
+  logic            [          1:0] res_ring_q            [NE];
+  int                              res_aborted_age       [NE];
+  int                              aborted_held = 0;
+  int                              aborted_taken = 0;
+  bit                              abort_on_result = 0;
+  bit                              abort_from_result = 0;
+  bit                              abort_cmd             [ 2] = '{0, 0};
 
-  // the engine model sees an abort a few cycles late, so results may still
-  // come around it
-  always @(posedge clk) begin
-    for (int r = 0; r < 2; r++) begin
-      if (!rst_ni || !abort[r]) begin
-        abort_age[r]   = 0;
-        abort_delay[r] = $urandom_range(1, 4);
-      end else begin
-        abort_age[r]++;
-      end
-      eng_abort[r] = abort[r] && (abort_age[r] > abort_delay[r]);
-    end
+  // The engine model sees an abort after a random delay of 0 to 3 cycles, so
+  // results may still come around it. From then on, a result it holds for the
+  // ring is marked aborted and its slot is free.
+  function automatic bit sees(bit r);
+    return abort[{1'b0, r}] && (abort_age[r] >= abort_delay[r]);
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) eng_sees[r] = abort[r] && (abort_age[r] >= abort_delay[r]);
   end
 
   // ring of the last job that left a slot, killed or answered, during the
   // abort of its ring, or -1
   int last_kill_ring[NE][2];
-
 
   // tags held by an abort and allocated again while it lasts
   always @(posedge clk) begin
@@ -1051,8 +1076,8 @@ module tb_search;
     end
   end
 
-  // a job of the ring in a slot whose fill requests are not all taken, which
-  // the abort will kill rather than let answer
+  // a job of the ring in a slot whose fills are not all done, which the abort
+  // will kill rather than let answer
   function automatic bit unfilled_job(int r);
     for (int g = 0; g < NE; g++) begin
       for (int z = 0; z < 2; z++) begin
@@ -1083,6 +1108,8 @@ module tb_search;
       eng_status[g].active    = (eng_busy[g][0] && eng_cons[g][0] && eng_rrec[g][0])
           || (eng_busy[g][1] && eng_cons[g][1] && eng_rrec[g][1]) || (eng_linger[g] > 0);
       eng_status[g].remaining = eng_status[g].active ? eng_remaining[g] : '0;
+      res[g] = res_q[g];
+      if (res_valid[g] && eng_sees[res_ring_q[g][0]]) res[g].aborted = 1'b1;
     end
   end
 
@@ -1090,15 +1117,20 @@ module tb_search;
 
   // the search-set fields of a PBCH job are not defined
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic void check_pbch_job(shm_dec_job_t j);
+  function automatic int pbch_of_job(shm_dec_job_t j);
     int id;
     id = int'((j.llr_addr - PbchLlrBase) >> 12);
     if (j.llr_addr < PbchLlrBase || id >= pbchs.size()) begin
       error($sformatf("unexpected PBCH job addr %h", j.llr_addr));
-      return;
+      return -1;
     end
-    if (pbch_dispatched.exists(id)) error($sformatf("PBCH %0d dispatched twice", id));
-    pbch_dispatched[id] = 1;
+    return id;
+  endfunction
+
+  function automatic void check_pbch_job(shm_dec_job_t j);
+    int id;
+    id = pbch_of_job(j);
+    if (id < 0) return;
     if (j.ring != 2'd1 || j.cell_id != pbchs[id].desc.cell_id || j.lmax64 != pbchs[id].desc.lmax64
         || j.llr_addr != pbchs[id].desc.llr_addr || j.e != 14'd864 || j.a != 8'd32
         || j.a_pad != 8'd32 || j.k != 8'd56 || j.n_log != 4'd9 || j.rm_mode != SHM_RM_REPEAT
@@ -1124,10 +1156,6 @@ module tb_search;
       error($sformatf("unexpected job addr %h e %0d a %0d", j.llr_addr, j.e, j.a));
       return;
     end
-    if (dispatched.exists({8'(id), key}))
-      error($sformatf("job dispatched twice addr %h e %0d a %0d", j.llr_addr, j.e, j.a));
-    dispatched[{8'(id), key}] = 1;
-    dispatch_count[id]++;
     k = pad_of(int'(j.a)) + 24;
     if (int'(j.k) != k || int'(j.a_pad) != pad_of(int'(j.a))) error("job k or a_pad");
     if (int'(j.n_log) != ref_n_log(k, int'(j.e)))
@@ -1139,16 +1167,108 @@ module tb_search;
       error("job set fields");
   endfunction
 
+  // ===========================================================================
+  // Rate recovery
+  // ===========================================================================
+
+  // A prefetch takes a buffer, which is freed when the LLRs of a bound job
+  // are in its slot or when the read of a dropped job has returned. A bind
+  // goes to the oldest prefetched job that is neither bound nor dropped.
+  typedef struct {
+    shm_dec_job_t job;
+    bit           bound;
+    bit           dropped;
+    int           engine;
+    int           slot;
+    longint       read_at;
+    longint       bound_at;
+  } rbuf_t;
+
+  rbuf_t               rbufs                          [ $];
+  int                  rrec_buffers = CFG.llr_buffers;
+  bit                  rrec_loose = 1;
+  bit                  rrec_hold = 0;
+  bit                  bind_hold = 0;
+  int                  rrec_lat = 150;
+  bit                  bind_due                       [NE] [2];
+  shm_dec_job_t        bind_job                       [NE] [2];
+  int                  prefetches = 0;
+  int                  binds = 0;
+  int                  rrec_drops = 0;
+  int                  unbound_max = 0;
+  bit                  gate_armed = 0;
+  bit                  gate_waiting = 0;
+  logic         [53:0] gate_key;
+  int                  gate_set = -1;
+
+  function automatic int unbound_count(int r);
+    int n;
+    n = 0;
+    foreach (rbufs[i])
+    if (!rbufs[i].bound && !rbufs[i].dropped && (r < 0 || int'(rbufs[i].job.ring) == r)) n++;
+    return n;
+  endfunction
+
+  function automatic void take_prefetch(shm_dec_job_t j);
+    rbuf_t b;
+    if (rr.ring != j.ring || rr.llr_addr != j.llr_addr || rr.e != j.e || rr.n_log != j.n_log
+        || rr.rm_mode != j.rm_mode)
+      error("prefetch request fields");
+    if (abort[rr.ring]) error($sformatf("prefetch of ring %0d during its abort", rr.ring));
+    b.job      = j;
+    b.bound    = 0;
+    b.dropped  = 0;
+    b.engine   = 0;
+    b.slot     = 0;
+    b.read_at  = cycle + longint'($urandom_range(2, rrec_lat));
+    b.bound_at = 0;
+    rbufs.push_back(b);
+    prefetches++;
+  endfunction
+
+  function automatic void take_bind();
+    int g;
+    int z;
+    g = int'(rb.engine);
+    z = int'(rb.slot);
+    foreach (rbufs[i]) begin
+      if (!rbufs[i].bound && !rbufs[i].dropped) begin
+        if (g >= NE || bind_due[g][z]) error($sformatf("bind to engine %0d slot %0d twice", g, z));
+        rbufs[i].bound    = 1;
+        rbufs[i].engine   = g;
+        rbufs[i].slot     = z;
+        rbufs[i].bound_at = cycle;
+        if (g < NE) begin
+          bind_due[g][z] = 1;
+          bind_job[g][z] = rbufs[i].job;
+        end
+        binds++;
+        return;
+      end
+    end
+    error("bind with no prefetched job");
+  endfunction
+
+  // Now and then rate recovery has more buffers than the unit may fill, so
+  // that the unit's own bound is what holds the prefetches back.
+  always @(posedge clk) begin
+    if (cycle % 4000 == 0) begin
+      rrec_buffers = (rrec_loose && rrec_buffers == CFG.llr_buffers) ? CFG.llr_buffers + 3 :
+          CFG.llr_buffers;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_ni) begin
       cq_ready <= 1'b0;
-      rr_ready <= 1'b0;
       for (int g = 0; g < NE; g++) begin
         res_valid[g]     <= 1'b0;
-        res[g]           <= '0;
+        res_q[g]         <= '0;
+        res_ring_q[g]    <= '0;
         eng_remaining[g] <= '0;
         eng_linger[g]    <= 0;
         eng_res_slot[g] = 0;
+        res_aborted_age[g] = 0;
         for (int z = 0; z < 2; z++) begin
           eng_busy[g][z]  <= 1'b0;
           eng_cons[g][z]  <= 1'b0;
@@ -1159,15 +1279,76 @@ module tb_search;
         end
       end
       for (int t = 0; t < 16; t++) in_engine[t] = 0;
+      rr_ready <= 1'b0;
+      rb_ready <= 1'b0;
+      rbufs.delete();
+      gate_waiting = 0;
+      for (int g = 0; g < NE; g++) for (int z = 0; z < 2; z++) bind_due[g][z] = 0;
+      for (int r = 0; r < 2; r++) begin
+        abort_age[r]   = 0;
+        abort_delay[r] = 0;
+      end
     end else begin
+      // unbound jobs of an aborting ring are dropped before any bind
+      for (int r = 0; r < 2; r++) begin
+        if (abort[r]) begin
+          foreach (rbufs[i]) begin
+            if (!rbufs[i].bound && !rbufs[i].dropped && int'(rbufs[i].job.ring) == r) begin
+              rbufs[i].dropped = 1;
+              rrec_drops++;
+            end
+          end
+        end
+      end
+      if (rr_valid && !rr_ready) error("prefetch request offered while rate recovery is not ready");
+      if (rb_valid && !rb_ready) error("bind offered while rate recovery is not ready");
+      if (rr_valid && rr_ready) begin
+        take_prefetch(dut.u_dispatch.fetch_job);
+        if (gate_armed && !dut.u_dispatch.fetch_job.pbch && key_of(
+                rr.llr_addr, rr.e, dut.u_dispatch.fetch_job.a
+            ) == gate_key && set_of_job(
+                dut.u_dispatch.fetch_job
+            ) == gate_set) begin
+          gate_armed   = 0;
+          gate_waiting = 1;
+        end
+      end
+      if (rb_valid && rb_ready) take_bind();
+      if (unbound_count(-1) > CFG.llr_buffers)
+        error($sformatf("%0d prefetched jobs unbound", unbound_count(-1)));
+      if (unbound_count(-1) > unbound_max) unbound_max = unbound_count(-1);
+
+      // LLRs reach a bound slot once read and after the engine took the job
+      for (int i = rbufs.size() - 1; i >= 0; i--) begin
+        if (rbufs[i].dropped && cycle >= rbufs[i].read_at) begin
+          rbufs.delete(i);
+        end else if (rbufs[i].bound && cycle >= rbufs[i].read_at
+                     && cycle >= rbufs[i].bound_at + 3) begin
+          int g;
+          int z;
+          g = rbufs[i].engine;
+          z = rbufs[i].slot;
+          if (g < NE) begin
+            if (!eng_busy[g][z] || eng_job[g][z].tag != rbufs[i].job.tag)
+              error($sformatf("bound engine %0d slot %0d does not hold its job", g, z));
+            eng_rrec[g][z] <= 1'b1;
+          end
+          rbufs.delete(i);
+        end
+      end
+
+      rr_ready <= !rrec_hold && !gate_waiting && (rbufs.size() < rrec_buffers) && ($urandom_range(
+          0, 3
+      ) != 0);
+      rb_ready <= !bind_hold && ($urandom_range(0, 4) != 0);
+
       cq_ready <= $urandom_range(0, 2) != 0;
-      rr_ready <= $urandom_range(0, 2) != 0;
       for (int g = 0; g < NE; g++) begin
         eng_remaining[g] <= 16'($urandom_range(0, 3));
         if (eng_linger[g] > 0) eng_linger[g] <= eng_linger[g] - 1;
       end
 
-      // construction and rate-recovery requests follow their job
+      // construction requests follow their job
       if (cq_valid && cq_ready) begin
         int g;
         bit z;
@@ -1182,21 +1363,9 @@ module tb_search;
           error("cons request fields");
         if (g < NE) eng_cons[g][z] <= 1'b1;
       end
-      if (rr_valid && rr_ready) begin
-        int g;
-        bit z;
-        g = int'(rr.engine);
-        z = rr.slot;
-        if (g >= NE || !eng_busy[g][z] || eng_rrec[g][z]) error("rrec request for no job");
-        else if (rr.llr_addr != eng_job[g][z].llr_addr || rr.e != eng_job[g][z].e ||
-                 rr.ring != eng_job[g][z].ring ||
-                 rr.n_log != eng_job[g][z].n_log || rr.rm_mode != eng_job[g][z].rm_mode)
-          error("rrec request fields");
-        if (g < NE) eng_rrec[g][z] <= 1'b1;
-      end
 
       for (int g = 0; g < NE; g++) begin
-        // job acceptance
+        // job acceptance, into the slot named by the bind of the job
         if (job_valid[g] && job_ready[g]) begin
           bit z;
           z = job[g].slot;
@@ -1205,6 +1374,11 @@ module tb_search;
               && last_kill_ring[g][z] != int'(job[g].job.ring))
             slot_reuse++;
           check_job(job[g].job);
+          if (!bind_due[g][z])
+            error($sformatf("job given to engine %0d slot %0d without a bind", g, z));
+          else if (bind_job[g][z] != job[g].job)
+            error($sformatf("bind of engine %0d slot %0d named another job", g, z));
+          bind_due[g][z] = 0;
           if (in_engine[job[g].job.tag]) error("tag already in an engine");
           for (int t = 0; t < 16; t++) begin
             if (in_engine[t] && tag_set[t] != set_of_job(job[g].job)) mixed_sets++;
@@ -1221,8 +1395,9 @@ module tb_search;
         // slots of an aborted ring are freed once filled, without a result,
         // and a filled one may still answer before the engine sees the abort
         for (int z = 0; z < 2; z++) begin
-          if (eng_busy[g][z] && abort[eng_job[g][z].ring] && !eng_abort[eng_job[g][z].ring[0]]
-              && eng_ready[g][z] < (longint'(1) << 60) && eng_ready[g][z] > cycle)
+          if (eng_busy[g][z] && abort[eng_job[g][z].ring] && !sees(
+                  eng_job[g][z].ring[0]
+              ) && eng_ready[g][z] < (longint'(1) << 60) && eng_ready[g][z] > cycle)
             eng_ready[g][z] <= cycle;
           // the unit takes a killed slot back one slot a cycle, with the tag of its job
           if (eng_dead[g][z]) begin
@@ -1237,9 +1412,10 @@ module tb_search;
             end
             dead_age[g][z]++;
           end
-          if (eng_busy[g][z] && eng_abort[eng_job[g][z].ring[0]] && eng_cons[g][z] &&
-              eng_rrec[g][z] && !(res_valid[g] && eng_res_slot[g] == z) &&
-              !(job_valid[g] && job_ready[g] && job[g].slot == z[0])) begin
+          if (eng_busy[g][z] && sees(
+                  eng_job[g][z].ring[0]
+              ) && eng_cons[g][z] && eng_rrec[g][z] && !(res_valid[g] && eng_res_slot[g] == z) &&
+                  !(job_valid[g] && job_ready[g] && job[g].slot == z[0])) begin
             eng_busy[g][z] <= 1'b0;
             eng_dead[g][z] <= 1'b1;
             dead_age[g][z] = 0;
@@ -1250,23 +1426,57 @@ module tb_search;
           end
         end
 
+        // A held result of a ring the engine sees aborting is marked aborted
+        // and its slot freed. It stays offered until the unit takes it.
+        if (res_valid[g] && res[g].aborted && !res_q[g].aborted) begin
+          bit z;
+          z = eng_res_slot[g][0];
+          res_q[g].aborted <= 1'b1;
+          eng_busy[g][z]   <= 1'b0;
+          eng_dead[g][z]   <= 1'b1;
+          dead_age[g][z] = 0;
+          dead_tag[g][z] = res_q[g].tag;
+          last_kill_ring[g][z] = int'(res_ring_q[g]);
+          in_engine[res_q[g].tag] = 0;
+          kills++;
+          aborted_held++;
+        end
+        if (res_valid[g] && res[g].aborted) begin
+          res_aborted_age[g]++;
+          if (res_aborted_age[g] > 2 * NE)
+            error($sformatf("aborted result of engine %0d not taken in %0d cycles", g, 2 * NE));
+        end else begin
+          res_aborted_age[g] = 0;
+        end
+
         // results, out of order between slots and engines
         if (res_valid[g] && res_ready[g]) begin
           res_valid[g] <= 1'b0;
-          eng_busy[g][eng_res_slot[g]] <= 1'b0;
-          if (abort[eng_job[g][eng_res_slot[g]].ring])
-            last_kill_ring[g][eng_res_slot[g]] = int'(eng_job[g][eng_res_slot[g]].ring);
+          if (res[g].aborted) begin
+            aborted_taken++;
+          end else begin
+            eng_busy[g][eng_res_slot[g]] <= 1'b0;
+            if (abort[eng_job[g][eng_res_slot[g]].ring])
+              last_kill_ring[g][eng_res_slot[g]] = int'(eng_job[g][eng_res_slot[g]].ring);
+            in_engine[res_q[g].tag] = 0;
+            if (gate_waiting && key_of(
+                    eng_job[g][eng_res_slot[g]].llr_addr,
+                    eng_job[g][eng_res_slot[g]].e,
+                    eng_job[g][eng_res_slot[g]].a
+                ) == gate_key)
+              gate_waiting = 0;
+          end
           eng_linger[g] <= ($urandom_range(0, 1) != 0) ? $urandom_range(1, 6) : 0;
-          in_engine[res[g].tag] = 0;
         end else if (!res_valid[g]) begin
           bit picked;
           picked = 0;
           for (int z0 = 0; z0 < 2; z0++) begin
             int z;
             z = (z0 + int'(cycle[0])) % 2;
-            if (!picked && eng_busy[g][z] && eng_cons[g][z] && eng_rrec[g][z] &&
-                !eng_abort[eng_job[g][z].ring[0]] &&
-                cycle >= eng_ready[g][z] && !(job_valid[g] && job_ready[g] && job[g].slot == z[0])) begin
+            if (!picked && eng_busy[g][z] && eng_cons[g][z] && eng_rrec[g][z] && !sees(
+                    eng_job[g][z].ring[0]
+                ) && cycle >= eng_ready[g][z] &&
+                    !(job_valid[g] && job_ready[g] && job[g].slot == z[0])) begin
               logic [53:0] key;
               shm_dec_result_t r;
               key = key_of(eng_job[g][z].llr_addr, eng_job[g][z].e, eng_job[g][z].a);
@@ -1281,8 +1491,16 @@ module tb_search;
                 r.early_exit = outcomes[key].early;
               end
               if (abort[eng_job[g][z].ring]) late_results++;
+              // the directed abort starts with this result held
+              if (abort_on_result && eng_job[g][z].ring == 2'd0 && !abort[0]) begin
+                abort_on_result   = 0;
+                abort_from_result = 1;
+                abort_cmd[0]      = 1;
+                rb_ready <= 1'b1;
+              end
               res_valid[g] <= 1'b1;
-              res[g] <= r;
+              res_q[g] <= r;
+              res_ring_q[g] <= eng_job[g][z].ring;
               eng_res_slot[g] = z;
               picked = 1;
               eng_ready[g][z] <= longint'(1) << 60;
@@ -1290,7 +1508,24 @@ module tb_search;
           end
         end
       end
+
+      // abort age as the engine sees it, counted in edges since the rise
+      for (int r = 0; r < 2; r++) begin
+        if (!abort[r]) begin
+          abort_age[r]   = 0;
+          abort_delay[r] = $urandom_range(0, 3);
+        end else begin
+          abort_age[r]++;
+        end
+      end
+      if (abort_from_result) begin
+        abort_delay[0]    = 0;
+        abort_from_result = 0;
+      end
     end
+    // the sequence asks for aborts, and the edge that offers the directed
+    // result raises one itself
+    abort <= {2'b00, abort_cmd[1], abort_cmd[0]};
   end
 
   // ===========================================================================
@@ -1348,61 +1583,200 @@ module tb_search;
   end
 
   // ===========================================================================
-  // Ring priority at the decode queue
+  // Dispatch order
   // ===========================================================================
 
-  // When both rings have a job at the head of the queue as an engine slot is
-  // taken, the higher ring priority goes first and equal priorities take
-  // turns. The choice shows on the job port in the next cycle.
-  int prio_expect      [ $];
-  bit last_pbch_tb = 0;
-  int prio_cases       [ 3];
-  int prio_turns       [ 2];
-  bit job_seen_q       [NE];
+  // A job is dispatched when rate recovery takes its prefetch. Among the
+  // search jobs that wait in the pool, the largest N goes first and, of equal
+  // N, the one expanded first. A job entered in cycle c is in the pick made
+  // in cycle c + 1 and used from c + 2. A job that a later dispatch passed by
+  // is marked, and it is an error when that job is dispatched after all,
+  // rather than flushed by an LLR error of its set.
+  typedef struct {
+    int          set_id;
+    logic [53:0] key;
+    int          n;
+    longint      seq;
+    longint      enter;
+    bit          passed;
+  } waiting_t;
+
+  waiting_t pool_wait        [int];
+  longint   pool_seq = 0;
+  int       out_of_order = 0;
+  int       out_of_order_set [int];
+  int       first_n          [int];
+  int       pool_peak = 0;
+  int       flushes = 0;
+  int       prio_cases       [3];
+  int       prio_turns       [2];
+  int       prio_with_pool   [3];
+  bit       last_pbch_tb = 0;
+
+  // LLR errors of each set as the unit took them: expansion index and cycle
+  int       err_index        [int]          [$];
+  longint   err_cycle        [int]          [$];
+  longint   dispatch_at      [logic [69:0]];
+
+  function automatic void search_dispatch(shm_dec_job_t j);
+    logic [53:0] key;
+    int id;
+    int x;
+    key = key_of(j.llr_addr, j.e, j.a);
+    id  = set_of_job(j);
+    if (id < 0 || id >= sets.size()) begin
+      error($sformatf("dispatch of unknown job addr %h e %0d a %0d", j.llr_addr, j.e, j.a));
+      return;
+    end
+    if (dispatched.exists({16'(id), key}))
+      error($sformatf("job dispatched twice addr %h e %0d a %0d", j.llr_addr, j.e, j.a));
+    dispatched[{16'(id), key}]  = 1;
+    dispatch_at[{16'(id), key}] = cycle;
+    dispatch_count[id]++;
+    if (!first_n.exists(id)) first_n[id] = int'(j.n_log);
+
+    // never after an earlier failing job whose error the unit has taken
+    x = sets[id].order.exists(key) ? sets[id].order[key] : -1;
+    if (x < 0) error($sformatf("set %0d dispatched a job it does not expand", id));
+    if (err_index.exists(id)) begin
+      foreach (err_index[id][i]) begin
+        if (err_index[id][i] < x && err_cycle[id][i] < cycle)
+          error($sformatf(
+                "set %0d job %0d dispatched after the LLR error of job %0d", id, x, err_index[id][i]
+                ));
+      end
+    end
+
+    if (!pool_wait.exists(int'(j.tag))) begin
+      error($sformatf("dispatched job tag %0d was not in the pool", j.tag));
+      return;
+    end
+    if (pool_wait[int'(j.tag)].key != key || pool_wait[int'(j.tag)].set_id != id)
+      error($sformatf("pool job tag %0d is another job", j.tag));
+    if (pool_wait[int'(j.tag)].passed)
+      error($sformatf("set %0d job %0d dispatched after a job it should have preceded", id, x));
+    foreach (pool_wait[t]) begin
+      waiting_t w;
+      w = pool_wait[t];
+      if (t == int'(j.tag) || w.enter > cycle - 2) continue;
+      if (w.n > int'(j.n_log) || (w.n == int'(j.n_log) && w.seq < pool_wait[int'(j.tag)].seq))
+        pool_wait[t].passed = 1;
+      if (w.seq < pool_wait[int'(j.tag)].seq) begin
+        out_of_order++;
+        out_of_order_set[id]++;
+      end
+    end
+    pool_wait.delete(int'(j.tag));
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_ni) begin
-      prio_expect.delete();
-      for (int g = 0; g < NE; g++) job_seen_q[g] = 0;
+      pool_wait.delete();
     end else begin
-      for (int g = 0; g < NE; g++) begin
-        if (job_valid[g] && !job_seen_q[g]) begin
-          bit is_pbch;
-          is_pbch = job[g].job.ring == 2'd1;
-          if (prio_expect.size() == 0) begin
-            error("job offered with no launch seen");
-          end else begin
-            int e;
-            e = prio_expect.pop_front();
-            if (e >= 0 && e != int'(is_pbch))
-              error($sformatf(
-                    "ring %0d dispatched first against priorities %0d and %0d",
-                    is_pbch,
-                    ring_prio[0],
-                    ring_prio[1]
-                    ));
+      int depth;
+      // the pick sees the pool one cycle late, so entries of this cycle
+      // are recorded after the dispatch check
+      if (rr_valid && rr_ready) begin
+        shm_dec_job_t j;
+        bit is_pbch;
+        j = dut.u_dispatch.fetch_job;
+        is_pbch = j.pbch;
+        if (is_pbch != (rr.ring == 2'd1)) error("prefetch ring and job disagree");
+        if (is_pbch) begin
+          int id;
+          id = pbch_of_job(j);
+          if (id >= 0) begin
+            if (pbch_dispatched.exists(id)) error($sformatf("PBCH %0d dispatched twice", id));
+            pbch_dispatched[id] = 1;
           end
-          last_pbch_tb = is_pbch;
+        end else begin
+          search_dispatch(j);
         end
-        job_seen_q[g] = job_valid[g] && !job_ready[g];
-      end
-      if (dut.u_dispatch.launch) begin
+
+        // ring priority when both rings offer a job, equal priorities alternate
         if (dut.u_dispatch.search_go && dut.u_dispatch.pbch_go) begin
           int e;
+          logic [1:0] c;
           if (ring_prio[1] > ring_prio[0]) begin
             e = 1;
-            prio_cases[0]++;
+            c = 0;
           end else if (ring_prio[1] < ring_prio[0]) begin
             e = 0;
-            prio_cases[1]++;
+            c = 1;
           end else begin
             e = int'(!last_pbch_tb);
-            prio_cases[2]++;
+            c = 2;
             prio_turns[e]++;
           end
-          prio_expect.push_back(e);
+          prio_cases[c]++;
+          if ($countones(dut.u_pool.valid_q) >= 2) prio_with_pool[c]++;
+          if (e != int'(is_pbch))
+            error($sformatf(
+                  "ring %0d dispatched first against priorities %0d and %0d",
+                  is_pbch,
+                  ring_prio[0],
+                  ring_prio[1]
+                  ));
+        end
+        last_pbch_tb = is_pbch;
+      end
+      if (dut.u_pool.flush_valid_o) begin
+        int t;
+        t = int'(dut.u_pool.flush_tag_o);
+        if (!pool_wait.exists(t)) begin
+          error($sformatf("flush of tag %0d not in the pool", t));
         end else begin
-          prio_expect.push_back(-1);
+          waiting_t w;
+          w = pool_wait[t];
+          // only a job after a failing job whose error was taken is flushed
+          if (!err_index.exists(w.set_id)) begin
+            error($sformatf("set %0d job flushed without an LLR error", w.set_id));
+          end else begin
+            bit after;
+            after = 0;
+            foreach (err_index[w.set_id][i]) begin
+              if (err_index[w.set_id][i] < sets[w.set_id].order[w.key]) after = 1;
+            end
+            if (!after) error($sformatf("set %0d job flushed ahead of its LLR error", w.set_id));
+          end
+          pool_wait.delete(t);
+          flushes++;
+        end
+      end
+      if (dut.u_pool.in_valid_i && dut.u_pool.in_ready_o) begin
+        waiting_t w;
+        w.set_id = set_of_job(dut.u_pool.in_job_i);
+        w.key = key_of(dut.u_pool.in_job_i.llr_addr, dut.u_pool.in_job_i.e, dut.u_pool.in_job_i.a);
+        w.n = int'(dut.u_pool.in_job_i.n_log);
+        w.seq = pool_seq;
+        w.enter = cycle;
+        w.passed = 0;
+        pool_seq++;
+        if (pool_wait.exists(int'(dut.u_pool.in_job_i.tag))) error("pool job tag in use");
+        pool_wait[int'(dut.u_pool.in_job_i.tag)] = w;
+      end
+      if (abort[0]) pool_wait.delete();
+      depth = $countones(dut.u_pool.valid_q);
+      if (depth > pool_peak) pool_peak = depth;
+    end
+  end
+
+  // errors the unit takes from the engines, in the cycle it takes them
+  always @(posedge clk) begin
+    if (rst_ni && !abort[0]) begin
+      for (int g = 0; g < NE; g++) begin
+        if (res_valid[g] && res_ready[g] && !res[g].aborted && res_q[g].status == SHM_DEC_LLR_ERR
+            && res_ring_q[g] == 2'd0) begin
+          shm_dec_job_t j;
+          int id;
+          logic [53:0] key;
+          j   = eng_job[g][eng_res_slot[g]];
+          id  = set_of_job(j);
+          key = key_of(j.llr_addr, j.e, j.a);
+          if (id >= 0 && sets[id].order.exists(key)) begin
+            err_index[id].push_back(sets[id].order[key]);
+            err_cycle[id].push_back(cycle);
+          end
         end
       end
     end
@@ -1539,6 +1913,11 @@ module tb_search;
     if (s.exp_cpl.status != SHM_ST_READ_ERR && dispatch_count[s.id] != s.exp_jobs)
       error($sformatf(
             "set %0d dispatched %0d jobs, expected %0d", s.id, dispatch_count[s.id], s.exp_jobs));
+    // after an LLR error, every job up to the failing one is still decoded
+    foreach (s.must_keys[i]) begin
+      if (!dispatched.exists({16'(s.id), s.must_keys[i]}))
+        error($sformatf("set %0d job %0d before its LLR error never dispatched", s.id, i));
+    end
   endfunction
 
   function automatic void check_pbch_cpl();
@@ -1668,6 +2047,7 @@ module tb_search;
       want[0] = rd_queue.size() > 0 || rs_valid || rq_valid || wr_queue.size() > 0 ||
           rsp_queue.size() > 0 || ws_valid || wq_valid;
       want[1] = pwr_queue.size() > 0 || prsp_queue.size() > 0 || ps_valid || pq_valid;
+      for (int r = 0; r < 2; r++) if (unbound_count(r) > 0) want[r] = 1;
       // the tracker closes the jobs of a ring one edge after its abort ends
       if (!abort[0] && !abort_seen[0] && set_next > cpl_count) want[0] = 1;
       if (!abort[1] && !abort_seen[1] && pbch_next > pbch_cpl_count) want[1] = 1;
@@ -1856,10 +2236,10 @@ module tb_search;
     while (!triggered(r, kind) && cycle - start < 40000) @(posedge clk);
     if (triggered(r, kind)) abort_hits[r][kind]++;
     victim = cpl_count;
-    abort[r] <= 1'b1;
+    abort_cmd[r] = 1;
     @(posedge clk);
     start = cycle;
-    while (!(quiet[r] >= 4 && eng_abort[r] && engine_quiet(
+    while (!(quiet[r] >= 4 && eng_sees[r] && engine_quiet(
         r
     ))) begin
       if (cycle - start > 20000) begin
@@ -1868,7 +2248,7 @@ module tb_search;
       end
       @(posedge clk);
     end
-    abort[r] <= 1'b0;
+    abort_cmd[r] = 0;
     repeat (2) @(posedge clk);
     if (r == 0 && victim < sets.size()) begin
       repeat_set(victim);
@@ -1902,7 +2282,7 @@ module tb_search;
     if (!unfilled_job(r)) error($sformatf("held abort of ring %0d found no job being filled", r));
     if (r == 0) hit_rsp_stall = 1;
     else pbch_rsp_stall = 1;
-    abort[r] <= 1'b1;
+    abort_cmd[r] = 1;
     slots_before = slot_reuse;
     tags_before  = tag_reuse;
     other_jobs   = 0;
@@ -1919,7 +2299,7 @@ module tb_search;
     pbch_rsp_stall     = 0;
     pbch_fast          = 0;
     start              = cycle;
-    while (!(quiet[r] >= 4 && eng_abort[r] && engine_quiet(
+    while (!(quiet[r] >= 4 && eng_sees[r] && engine_quiet(
         r
     ))) begin
       if (cycle - start > 20000) begin
@@ -1928,9 +2308,249 @@ module tb_search;
       end
       @(posedge clk);
     end
-    abort[r] <= 1'b0;
+    abort_cmd[r] = 0;
     repeat (2) @(posedge clk);
   endtask
+
+  // ===========================================================================
+  // Pool scenarios
+  // ===========================================================================
+
+  // Rate recovery is held until the pool holds the jobs of a set, so that the
+  // dispatch order is decided among them. E of 108, 216 and 432 with A of 40
+  // gives N of 128, 256 and 512.
+  localparam int E128 = 108;
+  localparam int E256 = 216;
+  localparam int E512 = 432;
+
+  task automatic wait_pool(int jobs);
+    longint start;
+    start = cycle;
+    while ($countones(dut.u_pool.valid_q) < jobs && cycle - start < 40000) @(posedge clk);
+    if ($countones(dut.u_pool.valid_q) < jobs) error($sformatf("pool never held %0d jobs", jobs));
+    // one more pick, so that the last entry is in it
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    wait (cpl_count == sets.size() && pbch_cpl_count == pbchs.size());
+    repeat (20) @(posedge clk);
+  endtask
+
+  function automatic void fix_outcome(set_c s, logic [5:0] j, shm_dec_status_e status);
+    outcome_c o;
+    o = new;
+    o.status = status;
+    for (int w = 0; w < SHM_A_MAX; w += 32) o.payload[w+:32] = $urandom();
+    o.metric = 16'($urandom());
+    o.early = 0;
+    o.rnti_idx = '0;
+    while (!s.desc.rnti_en[o.rnti_idx]) o.rnti_idx++;
+    outcomes[key_of(s.addr[j], s.e[j], s.desc.size_a[0])] = o;
+  endfunction
+
+  function automatic set_c sized_set(int n);
+    set_c s;
+    s = new_set(n, 50, 0);
+    s.desc.size_en = 4'b0001;
+    s.desc.size_a[0] = 8'd40;
+    for (int j = 0; j < n; j++) begin
+      s.addr[j] = llr_addr(s, j);
+      s.mask[j] = 4'b0001;
+    end
+    return s;
+  endfunction
+
+  function automatic bit was_dispatched(set_c s, logic [5:0] j);
+    return dispatched.exists({16'(s.id), key_of(s.addr[j], s.e[j], s.desc.size_a[0])});
+  endfunction
+
+  function automatic longint dispatched_at(set_c s, logic [5:0] j);
+    return dispatch_at[{16'(s.id), key_of(s.addr[j], s.e[j], s.desc.size_a[0])}];
+  endfunction
+
+  // mixed N, largest first once the pool is full
+  task automatic mixed_n_case();
+    set_c s;
+    s = sized_set(16);
+    for (int j = 0; j < 16; j++) s.e[j] = 14'((j % 3 == 0) ? E128 : (j % 3 == 1) ? E256 : E512);
+    rrec_hold = 1;
+    commit_set(s);
+    wait_pool(8);
+    rrec_hold = 0;
+    wait_idle();
+    if (!first_n.exists(s.id) || first_n[s.id] != 9)
+      error("mixed-N set did not start with an N of 512");
+    if (!out_of_order_set.exists(s.id)) error("mixed-N set was dispatched in expansion order");
+  endtask
+
+  // An LLR error on job 1, which is dispatched after a later job of larger
+  // N (later) or ahead of an earlier job of smaller N (earlier). Rate
+  // recovery takes nothing more until the error has reached the unit.
+  task automatic error_case(bit later);
+    set_c s;
+    s = sized_set(4);
+    if (later) begin
+      s.e[0] = 14'(E256);
+      s.e[1] = 14'(E128);
+      s.e[2] = 14'(E512);
+      s.e[3] = 14'(E128);
+    end else begin
+      s.e[0] = 14'(E128);
+      s.e[1] = 14'(E512);
+      s.e[2] = 14'(E128);
+      s.e[3] = 14'(E256);
+    end
+    fix_outcome(s, 0, SHM_DEC_HIT);
+    fix_outcome(s, 1, SHM_DEC_LLR_ERR);
+    fix_outcome(s, 2, SHM_DEC_HIT);
+    fix_outcome(s, 3, SHM_DEC_HIT);
+    gate_key   = key_of(s.addr[1], s.e[1], s.desc.size_a[0]);
+    gate_set   = s.id;
+    gate_armed = 1;
+    rrec_hold  = 1;
+    commit_set(s);
+    wait_pool(4);
+    rrec_hold = 0;
+    wait_idle();
+    if (gate_armed || gate_waiting) error("failing job never dispatched or answered");
+    gate_armed = 0;
+    if (s.exp_cpl.status != SHM_ST_READ_ERR || s.exp_cpl.fail_idx != 8'd1 || s.exp_cpl.count != 1)
+      error("LLR error case expects the wrong record");
+    if (!was_dispatched(s, 0) || !was_dispatched(s, 1)) error("job 0 or 1 not dispatched");
+    if (was_dispatched(s, 3)) error("job 3 dispatched after the LLR error");
+    if (later) begin
+      if (!was_dispatched(s, 2) || dispatched_at(s, 2) > dispatched_at(s, 1))
+        error("job 2 not dispatched ahead of the failing job");
+    end else begin
+      if (was_dispatched(s, 2)) error("job 2 dispatched after the LLR error");
+      if (dispatched_at(s, 0) < dispatched_at(s, 1))
+        error("job 0 dispatched ahead of the failing job");
+    end
+  endtask
+
+  // equal LLR address, E and A on candidates far apart in the pool
+  task automatic duplicate_case();
+    set_c s;
+    int slot[8] = '{0, 1, 0, 2, 1, 0, 3, 1};
+    int e[8] = '{E128, E512, E128, E256, E512, E128, E128, E512};
+    logic [3:0] mask[8] = '{4'b0001, 4'b0001, 4'b0011, 4'b0001, 4'b0011, 4'b0010, 4'b0001, 4'b0001};
+    s = new_set(8, 100, 0);
+    s.desc.size_en = 4'b0011;
+    s.desc.size_a[0] = 8'd40;
+    s.desc.size_a[1] = 8'd20;
+    for (int j = 0; j < 8; j++) begin
+      s.addr[j] = llr_addr(s, slot[j]);
+      s.e[j]    = 14'(e[j]);
+      s.mask[j] = mask[j];
+    end
+    rrec_hold = 1;
+    commit_set(s);
+    wait_pool(s.exp_jobs);
+    rrec_hold = 0;
+    wait_idle();
+    if (s.exp_jobs != 6 || s.exp_rec.size() != 6) error("duplicate case expects the wrong jobs");
+  endtask
+
+  // PBCH jobs by ring priority beside a full pool
+  task automatic pbch_pool_case(logic [1:0] search_prio, logic [1:0] pbch_prio);
+    set_c s;
+    s = sized_set(16);
+    for (int j = 0; j < 16; j++) s.e[j] = 14'((j % 3 == 0) ? E512 : (j % 3 == 1) ? E128 : E256);
+    prio_forced[0] = search_prio;
+    prio_forced[1] = pbch_prio;
+    prio_force = 1;
+    pbch_fast = 1;
+    rrec_hold = 1;
+    commit_set(s);
+    for (int i = 0; i < 4; i++) random_pbch();
+    wait_pool(8);
+    rrec_hold = 0;
+    wait_idle();
+    prio_force = 0;
+    pbch_fast  = 0;
+  endtask
+
+  // An abort of the search ring with prefetched jobs that have no slot, jobs
+  // in the engines and a result held by an engine, while PBCH jobs go on.
+  int pool_abort_tags = 0;
+  int pool_abort_pbch = 0;
+  int pool_abort_aborted = 0;
+
+  task automatic pool_abort_case();
+    longint start;
+    int tags[$];
+    int taken_before;
+    int tries;
+    for (int i = 0; i < 3; i++) busy_set();
+    for (int i = 0; i < 40; i++) random_pbch();
+    pbch_fast = 1;
+    taken_before = aborted_taken;
+    tries = 0;
+    while (!abort[0] && tries < 10) begin
+      tries++;
+      start = cycle;
+      while (engine_quiet(0) && cycle - start < 40000) @(posedge clk);
+      bind_hold = 1;
+      start = cycle;
+      while (unbound_count(0) < 2 && cycle - start < 2000) @(posedge clk);
+      // a free slot as well, so that only the abort keeps the head unbound
+      while (!dut.u_dispatch.pick_any && !engine_quiet(0) && cycle - start < 4000) @(posedge clk);
+      if (unbound_count(0) >= 2 && dut.u_dispatch.pick_any && !engine_quiet(0)) begin
+        abort_on_result = 1;
+        start = cycle;
+        while (!abort[0] && !engine_quiet(0) && cycle - start < 2000) @(posedge clk);
+        abort_on_result = 0;
+      end
+      if (!abort[0]) begin
+        bind_hold = 0;
+        repeat (50) @(posedge clk);
+      end
+    end
+    if (!abort[0]) begin
+      error("abort with a held result and unbound jobs never started");
+      bind_hold = 0;
+      pbch_fast = 0;
+      return;
+    end
+
+    // the abort is high from this cycle, with the directed result offered
+    abort_cmd[0] = 1;
+    foreach (rbufs[i]) begin
+      if (!rbufs[i].bound && rbufs[i].job.ring == 2'd0) tags.push_back(int'(rbufs[i].job.tag));
+    end
+    bind_hold = 0;
+    repeat (CFG.llr_buffers + 1) @(posedge clk);
+    foreach (tags[i]) begin
+      if (dut.u_window.held_q[tags[i]])
+        error($sformatf("window tag %0d of a dropped prefetch held", tags[i]));
+      // a tag may have retired and gone to a PBCH job by now
+      if (dut.u_window.live_q[tags[i]] && !dut.u_window.pbch_q[tags[i]]
+          && !dut.u_window.drop_q[tags[i]])
+        error($sformatf("window tag %0d of a dropped prefetch not dropped", tags[i]));
+    end
+    pool_abort_tags = tags.size();
+    start = cycle;
+    repeat (3000) begin
+      @(posedge clk);
+      if (rr_valid && rr_ready && rr.ring == 2'd1) pool_abort_pbch++;
+    end
+    pool_abort_aborted = aborted_taken - taken_before;
+    while (!(quiet[0] >= 4 && eng_sees[0] && engine_quiet(
+        0
+    ))) begin
+      if (cycle - start > 40000) begin
+        error("pool abort never went quiet");
+        break;
+      end
+      @(posedge clk);
+    end
+    abort_cmd[0] = 0;
+    pbch_fast = 0;
+    repeat (2) @(posedge clk);
+    wait_idle();
+  endtask
+
 
   // ===========================================================================
   // Sequence
@@ -1940,7 +2560,6 @@ module tb_search;
   int resets = 0;
 
   initial begin
-    abort = '0;
     directed_sets();
     directed_pbch();
     for (int i = 0; i < RandomSets; i++) random_set();
@@ -1960,6 +2579,19 @@ module tb_search;
 
     wait (cpl_count == sets.size() && pbch_cpl_count == pbchs.size());
     $display("  interleaved traffic done at cycle %0d", cycle);
+
+    // dispatch order, LLR errors, duplicates, PBCH and an abort around the pool
+    rrec_loose = 0;
+    mixed_n_case();
+    error_case(1);
+    error_case(0);
+    duplicate_case();
+    pbch_pool_case(2'd1, 2'd2);
+    pbch_pool_case(2'd2, 2'd1);
+    pbch_pool_case(2'd1, 2'd1);
+    pool_abort_case();
+    rrec_loose = 1;
+    $display("  pool scenarios done at cycle %0d", cycle);
 
     // aborts of either ring while the other keeps going
     for (int round = 0; round < AbortRounds; round++) begin
@@ -2011,6 +2643,24 @@ module tb_search;
               ));
     end
     $display("  slots freed by an abort reused during it: %0d, tags: %0d", slot_reuse, tag_reuse);
+    $display("  %0d prefetches, %0d binds, %0d dropped unbound, at most %0d unbound of %0d",
+             prefetches, binds, rrec_drops, unbound_max, CFG.llr_buffers);
+    $display("  pool: at most %0d jobs, %0d dispatches ahead of an older job, %0d flushed",
+             pool_peak, out_of_order, flushes);
+    $display(
+        "  contested with a pool of two or more: PBCH higher %0d, search higher %0d, equal %0d",
+        prio_with_pool[0], prio_with_pool[1], prio_with_pool[2]);
+    $display("  aborted results: %0d marked, %0d taken", aborted_held, aborted_taken);
+    $display("  pool abort: %0d dropped prefetches, %0d PBCH dispatches, %0d aborted results",
+             pool_abort_tags, pool_abort_pbch, pool_abort_aborted);
+    if (unbound_max != CFG.llr_buffers) error("the unbound prefetches never reached the buffers");
+    if (pool_peak < 8 || out_of_order == 0) error("the pool never filled or kept expansion order");
+    if (flushes == 0) error("no job was flushed after an LLR error");
+    if (prio_with_pool[0] == 0 || prio_with_pool[1] == 0 || prio_with_pool[2] == 0)
+      error("ring priority beside a pool not seen in every order");
+    if (aborted_taken == 0) error("no aborted result was taken");
+    if (pool_abort_tags < 2 || pool_abort_pbch == 0 || pool_abort_aborted == 0)
+      error("pool abort missed dropped prefetches, PBCH traffic or the held result");
     if (late_results == 0) error("no result came from an engine around an abort");
     begin
       int st_seen[int];

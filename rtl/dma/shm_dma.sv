@@ -6,27 +6,34 @@
 module shm_dma
   import shm_pkg::*;
 #(
-    parameter shm_cfg_t CFG       = SHM_CFG_LARGE,
-    parameter type      axi_req_t = shm_axi_req_t,
-    parameter type      axi_rsp_t = shm_axi_rsp_t
+    parameter shm_cfg_t                      CFG       = SHM_CFG_LARGE,
+    parameter type                           axi_req_t = shm_axi_req_t,
+    parameter type                           axi_rsp_t = shm_axi_rsp_t,
+    // read clients whose bursts issue only into an empty AR register
+    parameter logic     [SHM_RD_CLIENTS-1:0] RD_DIRECT = SHM_RD_CLIENTS'(1) << SHM_RD_DESC
 ) (
-    input  logic            clk,
-    input  logic            rst_ni,
-    output axi_req_t        axi_req_o,
-    input  axi_rsp_t        axi_rsp_i,
-    input  logic            rd_req_valid_i[SHM_RD_CLIENTS],
-    output logic            rd_req_ready_o[SHM_RD_CLIENTS],
-    input  shm_dma_rd_req_t rd_req_i      [SHM_RD_CLIENTS],
-    output logic            rd_rsp_valid_o[SHM_RD_CLIENTS],
-    output shm_dma_rd_rsp_t rd_rsp_o      [SHM_RD_CLIENTS],
-    input  logic            wr_req_valid_i[SHM_WR_CLIENTS],
-    output logic            wr_req_ready_o[SHM_WR_CLIENTS],
-    input  shm_dma_wr_req_t wr_req_i      [SHM_WR_CLIENTS],
-    input  logic            wr_dat_valid_i[SHM_WR_CLIENTS],
-    output logic            wr_dat_ready_o[SHM_WR_CLIENTS],
-    input  shm_dma_wr_dat_t wr_dat_i      [SHM_WR_CLIENTS],
-    output logic            wr_rsp_valid_o[SHM_WR_CLIENTS],
-    output shm_dma_wr_rsp_t wr_rsp_o      [SHM_WR_CLIENTS]
+    input  logic                                clk,
+    input  logic                                rst_ni,
+    output axi_req_t                            axi_req_o,
+    input  axi_rsp_t                            axi_rsp_i,
+    input  logic                                rd_req_valid_i  [SHM_RD_CLIENTS],
+    output logic                                rd_req_ready_o  [SHM_RD_CLIENTS],
+    input  shm_dma_rd_req_t                     rd_req_i        [SHM_RD_CLIENTS],
+    output logic                                rd_rsp_valid_o  [SHM_RD_CLIENTS],
+    output shm_dma_rd_rsp_t                     rd_rsp_o        [SHM_RD_CLIENTS],
+    input  logic                                rd_cancel_i     [SHM_RD_CLIENTS],
+    input  logic            [SHM_DMA_TAG_W-1:0] rd_cancel_tag_i [SHM_RD_CLIENTS],
+    input  logic            [SHM_DMA_TAG_W-1:0] rd_cancel_mask_i[SHM_RD_CLIENTS],
+    output logic                                rd_issued_o     [SHM_RD_CLIENTS],
+    output logic            [SHM_DMA_TAG_W-1:0] rd_issued_tag_o [SHM_RD_CLIENTS],
+    input  logic                                wr_req_valid_i  [SHM_WR_CLIENTS],
+    output logic                                wr_req_ready_o  [SHM_WR_CLIENTS],
+    input  shm_dma_wr_req_t                     wr_req_i        [SHM_WR_CLIENTS],
+    input  logic                                wr_dat_valid_i  [SHM_WR_CLIENTS],
+    output logic                                wr_dat_ready_o  [SHM_WR_CLIENTS],
+    input  shm_dma_wr_dat_t                     wr_dat_i        [SHM_WR_CLIENTS],
+    output logic                                wr_rsp_valid_o  [SHM_WR_CLIENTS],
+    output shm_dma_wr_rsp_t                     wr_rsp_o        [SHM_WR_CLIENTS]
 );
 
   // ===========================================================================
@@ -71,22 +78,28 @@ module shm_dma
   assign b = '{id: axi_rsp_i.b.id, resp: axi_rsp_i.b.resp};
 
   shm_dma_rd #(
-      .CFG(CFG)
+      .CFG   (CFG),
+      .DIRECT(RD_DIRECT)
   ) u_rd (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .enable_i   (enable_q),
-      .ar_o       (ar),
-      .ar_valid_o (ar_valid),
-      .ar_ready_i (axi_rsp_i.ar_ready),
-      .r_i        (r),
-      .r_valid_i  (axi_rsp_i.r_valid),
-      .r_ready_o  (r_ready),
-      .req_valid_i(rd_req_valid_i),
-      .req_ready_o(rd_req_ready_o),
-      .req_i      (rd_req_i),
-      .rsp_valid_o(rd_rsp_valid_o),
-      .rsp_o      (rd_rsp_o)
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .enable_i     (enable_q),
+      .ar_o         (ar),
+      .ar_valid_o   (ar_valid),
+      .ar_ready_i   (axi_rsp_i.ar_ready),
+      .r_i          (r),
+      .r_valid_i    (axi_rsp_i.r_valid),
+      .r_ready_o    (r_ready),
+      .req_valid_i  (rd_req_valid_i),
+      .req_ready_o  (rd_req_ready_o),
+      .req_i        (rd_req_i),
+      .rsp_valid_o  (rd_rsp_valid_o),
+      .rsp_o        (rd_rsp_o),
+      .cancel_i     (rd_cancel_i),
+      .cancel_tag_i (rd_cancel_tag_i),
+      .cancel_mask_i(rd_cancel_mask_i),
+      .issued_o     (rd_issued_o),
+      .issued_tag_o (rd_issued_tag_o)
   );
 
   shm_dma_wr #(

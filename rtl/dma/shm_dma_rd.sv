@@ -7,23 +7,30 @@ module shm_dma_rd
   import shm_pkg::*;
 #(
     parameter shm_cfg_t CFG = SHM_CFG_LARGE,
+    // clients whose bursts issue only into an empty AR register
+    parameter logic [SHM_RD_CLIENTS-1:0] DIRECT = SHM_RD_CLIENTS'(1) << SHM_RD_DESC,
     localparam int unsigned Clients = SHM_RD_CLIENTS,
     localparam int unsigned ClientW = $clog2(Clients)
 ) (
-    input  logic            clk,
-    input  logic            rst_ni,
-    input  logic            enable_i,
-    output shm_axi_ax_t     ar_o,
-    output logic            ar_valid_o,
-    input  logic            ar_ready_i,
-    input  shm_axi_r_t      r_i,
-    input  logic            r_valid_i,
-    output logic            r_ready_o,
-    input  logic            req_valid_i[Clients],
-    output logic            req_ready_o[Clients],
-    input  shm_dma_rd_req_t req_i      [Clients],
-    output logic            rsp_valid_o[Clients],
-    output shm_dma_rd_rsp_t rsp_o      [Clients]
+    input  logic                                clk,
+    input  logic                                rst_ni,
+    input  logic                                enable_i,
+    output shm_axi_ax_t                         ar_o,
+    output logic                                ar_valid_o,
+    input  logic                                ar_ready_i,
+    input  shm_axi_r_t                          r_i,
+    input  logic                                r_valid_i,
+    output logic                                r_ready_o,
+    input  logic                                req_valid_i  [Clients],
+    output logic                                req_ready_o  [Clients],
+    input  shm_dma_rd_req_t                     req_i        [Clients],
+    output logic                                rsp_valid_o  [Clients],
+    output shm_dma_rd_rsp_t                     rsp_o        [Clients],
+    input  logic                                cancel_i     [Clients],
+    input  logic            [SHM_DMA_TAG_W-1:0] cancel_tag_i [Clients],
+    input  logic            [SHM_DMA_TAG_W-1:0] cancel_mask_i[Clients],
+    output logic                                issued_o     [Clients],
+    output logic            [SHM_DMA_TAG_W-1:0] issued_tag_o [Clients]
 );
 
   localparam int unsigned MaxBursts = CFG.read_bursts;
@@ -45,36 +52,42 @@ module shm_dma_rd
     logic [SHM_DMA_TAG_W-1:0] tag;
   } burst_t;
 
-  logic                 split_valid[Clients];
-  burst_t               split      [Clients];
+  logic                 split_valid  [Clients];
+  burst_t               split        [Clients];
+  logic   [Clients-1:0] split_cancel;
 
   logic   [Clients-1:0] arb_req;
   logic   [Clients-1:0] arb_gnt;
   logic                 arb_valid;
   logic   [ClientW-1:0] arb_idx;
   logic                 arb_ready;
+  logic                 issue;
 
   for (genvar c = 0; c < Clients; c++) begin : g_split
     shm_dma_split u_split (
-        .clk          (clk),
-        .rst_ni       (rst_ni),
-        .enable_i     (enable_i),
-        .req_valid_i  (req_valid_i[c]),
-        .req_ready_o  (req_ready_o[c]),
-        .req_addr_i   (req_i[c].addr),
-        .req_len_i    (req_i[c].len),
-        .req_tag_i    (req_i[c].tag),
-        .burst_valid_o(split_valid[c]),
-        .burst_ready_i(arb_gnt[c] && arb_ready),
-        .burst_beat_o (split[c].beat),
-        .burst_len_o  (split[c].len),
-        .burst_first_o(split[c].first),
-        .burst_last_o (),
-        .req_offset_o (split[c].offset),
-        .req_end_o    (),
-        .req_beats_o  (split[c].beats),
-        .req_extra_o  (split[c].extra),
-        .req_tag_o    (split[c].tag)
+        .clk           (clk),
+        .rst_ni        (rst_ni),
+        .enable_i      (enable_i),
+        .req_valid_i   (req_valid_i[c]),
+        .req_ready_o   (req_ready_o[c]),
+        .req_addr_i    (req_i[c].addr),
+        .req_len_i     (req_i[c].len),
+        .req_tag_i     (req_i[c].tag),
+        .cancel_i      (cancel_i[c]),
+        .cancel_tag_i  (cancel_tag_i[c]),
+        .cancel_mask_i (cancel_mask_i[c]),
+        .burst_valid_o (split_valid[c]),
+        .burst_ready_i (arb_gnt[c] && issue),
+        .burst_beat_o  (split[c].beat),
+        .burst_len_o   (split[c].len),
+        .burst_first_o (split[c].first),
+        .burst_last_o  (),
+        .req_offset_o  (split[c].offset),
+        .req_end_o     (),
+        .req_beats_o   (split[c].beats),
+        .req_extra_o   (split[c].extra),
+        .req_tag_o     (split[c].tag),
+        .burst_cancel_o(split_cancel[c])
     );
 
     assign arb_req[c] = split_valid[c];
@@ -100,14 +113,24 @@ module shm_dma_rd
 
   logic   [OutW-1:0] outstanding_q;
   logic              ar_in_ready;
-  logic              issue;
+  logic              ar_room;
+  logic              drop;
   logic              retire;
   burst_t            burst;
 
-  assign arb_ready = enable_i && ar_in_ready && outstanding_q < OutW'(MaxBursts);
-  assign issue     = arb_valid && arb_ready;
+  // A burst whose request was cancelled still completes its grant, so that
+  // the arbiter lets go of it, but nothing is issued.
+  assign ar_room   = DIRECT[arb_idx] ? !ar_valid_o : ar_in_ready;
+  assign drop      = arb_valid && split_cancel[arb_idx];
+  assign arb_ready = drop || (enable_i && ar_room && outstanding_q < OutW'(MaxBursts));
+  assign issue     = arb_valid && arb_ready && !drop;
   assign retire    = r_valid_i && r_ready_o && r_i.last;
   assign burst     = split[arb_idx];
+
+  for (genvar c = 0; c < Clients; c++) begin : g_issued
+    assign issued_o[c]     = issue && burst.first && arb_idx == ClientW'(c);
+    assign issued_tag_o[c] = split[c].tag;
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -222,6 +245,21 @@ module shm_dma_rd
   ar_in_page :
   assert property (@(posedge clk) disable iff (!rst_ni)
       ar_valid_o |-> ar_o.len[7:4] == '0 && {1'b0, ar_o.addr[11:4]} + 9'(ar_o.len[3:0]) < 9'd256);
+
+  // ARVALID of a direct client rises in the cycle after its issue
+  direct_issue_raises_next :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      issue && DIRECT[arb_idx] |-> !ar_valid_o ##1 ar_valid_o && ar_o.id == SHM_AXI_ID_W'($past(
+      arb_idx
+  )));
+
+  for (genvar c = 0; c < Clients; c++) begin : g_cancel_check
+    // no burst of a matching request is issued in the cycle of its cancel
+    no_issue_when_cancelled :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        issue && arb_idx == ClientW'(c) && burst.first && cancel_i[c] |->
+        ((burst.tag ^ cancel_tag_i[c]) & cancel_mask_i[c]) != '0);
+  end
   // verilog_format: on
 `endif
 

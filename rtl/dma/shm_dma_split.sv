@@ -17,6 +17,9 @@ module shm_dma_split
     input  logic [   SHM_ADDR_W-1:0] req_addr_i,
     input  logic [SHM_DMA_LEN_W-1:0] req_len_i,
     input  logic [SHM_DMA_TAG_W-1:0] req_tag_i,
+    input  logic                     cancel_i,
+    input  logic [SHM_DMA_TAG_W-1:0] cancel_tag_i,
+    input  logic [SHM_DMA_TAG_W-1:0] cancel_mask_i,
     output logic                     burst_valid_o,
     input  logic                     burst_ready_i,
     output logic [        BeatW-1:0] burst_beat_o,
@@ -27,8 +30,23 @@ module shm_dma_split
     output logic [              3:0] req_end_o,
     output logic [       CountW-1:0] req_beats_o,
     output logic                     req_extra_o,
-    output logic [SHM_DMA_TAG_W-1:0] req_tag_o
+    output logic [SHM_DMA_TAG_W-1:0] req_tag_o,
+    output logic                     burst_cancel_o
 );
+
+  // ===========================================================================
+  // Cancel
+  // ===========================================================================
+
+  // A cancel drops every matching request whose first burst has not been
+  // issued: the one on the port, which is taken, and the ones in both stages.
+  // It does so also in the cycle after reset, so that the client and the DMA
+  // always agree on what was dropped.
+  function automatic logic tag_match(input logic [SHM_DMA_TAG_W-1:0] tag,
+                                     input logic [SHM_DMA_TAG_W-1:0] value,
+                                     input logic [SHM_DMA_TAG_W-1:0] mask);
+    return ((tag ^ value) & mask) == '0;
+  endfunction
 
   // ===========================================================================
   // Request stage
@@ -46,22 +64,26 @@ module shm_dma_split
   logic                     extra;
   logic                     take;
   logic                     load;
+  logic                     port_drop;
+  logic                     req_drop;
+  logic                     req_free;
 
   // Span is the offset of the last byte from the first beat start. The
   // request needs one AXI beat more than data beats when the low nibbles of
   // the offset and the length minus one carry.
   assign span        = {1'b0, req_len_i} + (SHM_DMA_LEN_W + 1)'(req_addr_i[3:0]) - 1'b1;
   assign extra       = {1'b0, req_len_i[3:0] - 4'd1} + {1'b0, req_addr_i[3:0]} >= 5'd16;
-  assign req_ready_o = enable_i && (!req_valid_q || load);
-  assign take        = req_valid_i && req_ready_o;
+  assign port_drop   = cancel_i && tag_match(req_tag_i, cancel_tag_i, cancel_mask_i);
+  assign req_drop    = cancel_i && req_valid_q && tag_match(req_tag_q, cancel_tag_i, cancel_mask_i);
+  assign req_free    = !req_valid_q || load || req_drop;
+  assign req_ready_o = port_drop || (enable_i && req_free);
+  assign take        = req_valid_i && enable_i && req_free && !port_drop;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
-    end else if (req_ready_o) begin
-      req_valid_q <= req_valid_i;
-    end else if (load) begin
-      req_valid_q <= 1'b0;
+    end else if (req_free) begin
+      req_valid_q <= take;
     end
   end
 
@@ -95,22 +117,28 @@ module shm_dma_split
   logic [              3:0] seg_m1;
   logic                     seg_last;
   logic                     burst_take;
+  logic                     burst_drop;
+  logic                     next_valid;
 
-  assign seg_m1     = 4'hf - beat_q[3:0];
-  assign seg_last   = left_q <= CountW'(seg_m1);
+  assign seg_m1 = 4'hf - beat_q[3:0];
+  assign seg_last = left_q <= CountW'(seg_m1);
   assign burst_take = burst_valid_q && burst_ready_i;
-  assign load       = !burst_valid_q || (burst_take && seg_last);
+  assign burst_drop = cancel_i && burst_valid_q && first_q && tag_match(
+      tag_q, cancel_tag_i, cancel_mask_i
+  );
+  assign load = !burst_valid_q || (burst_take && seg_last) || burst_drop;
+  assign next_valid = req_valid_q && !req_drop;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_valid_q <= 1'b0;
     end else if (load) begin
-      burst_valid_q <= req_valid_q;
+      burst_valid_q <= next_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load && req_valid_q) begin
+    if (load && next_valid) begin
       beat_q   <= req_beat_q;
       left_q   <= req_beats_q;
       first_q  <= 1'b1;
@@ -126,16 +154,17 @@ module shm_dma_split
     end
   end
 
-  assign burst_valid_o = burst_valid_q;
-  assign burst_beat_o  = beat_q;
-  assign burst_len_o   = seg_last ? left_q[3:0] : seg_m1;
-  assign burst_first_o = first_q;
-  assign burst_last_o  = seg_last;
-  assign req_offset_o  = offset_q;
-  assign req_end_o     = end_q;
-  assign req_beats_o   = beats_q;
-  assign req_extra_o   = extra_q;
-  assign req_tag_o     = tag_q;
+  assign burst_valid_o  = burst_valid_q;
+  assign burst_beat_o   = beat_q;
+  assign burst_len_o    = seg_last ? left_q[3:0] : seg_m1;
+  assign burst_first_o  = first_q;
+  assign burst_last_o   = seg_last;
+  assign req_offset_o   = offset_q;
+  assign req_end_o      = end_q;
+  assign req_beats_o    = beats_q;
+  assign req_extra_o    = extra_q;
+  assign req_tag_o      = tag_q;
+  assign burst_cancel_o = burst_drop;
 
   // ===========================================================================
   // Assertions
@@ -150,10 +179,28 @@ module shm_dma_split
   assert property (@(posedge clk) disable iff (!rst_ni)
       burst_valid_o |-> {1'b0, burst_beat_o[3:0]} + {1'b0, burst_len_o} <= 5'd15);
 
+  // a burst is held until taken, unless a cancel drops its request first
   burst_held :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      burst_valid_o && !burst_ready_i |=> burst_valid_o && $stable(burst_beat_o)
+      burst_valid_o && !burst_ready_i && !burst_drop |=> burst_valid_o && $stable(burst_beat_o)
       && $stable(burst_len_o) && $stable(burst_first_o));
+
+  dropped_burst_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_ni) burst_drop |-> !burst_ready_i);
+
+  // nothing that matched the cancel is left in either stage
+  logic [SHM_DMA_TAG_W-1:0] cancel_tag_q;
+  logic [SHM_DMA_TAG_W-1:0] cancel_mask_q;
+
+  always_ff @(posedge clk) begin
+    cancel_tag_q  <= cancel_tag_i;
+    cancel_mask_q <= cancel_mask_i;
+  end
+
+  cancel_leaves_no_match :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      cancel_i |=> !(req_valid_q && tag_match(req_tag_q, cancel_tag_q, cancel_mask_q))
+      && !(burst_valid_q && first_q && tag_match(tag_q, cancel_tag_q, cancel_mask_q)));
   // verilog_format: on
 `endif
 

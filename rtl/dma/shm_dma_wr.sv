@@ -84,25 +84,29 @@ module shm_dma_wr
 
   for (genvar c = 0; c < Clients; c++) begin : g_split
     shm_dma_split u_split (
-        .clk          (clk),
-        .rst_ni       (rst_ni),
-        .enable_i     (enable_i),
-        .req_valid_i  (req_valid_i[c]),
-        .req_ready_o  (req_ready_o[c]),
-        .req_addr_i   (req_i[c].addr),
-        .req_len_i    (req_i[c].len),
-        .req_tag_i    (req_i[c].tag),
-        .burst_valid_o(split_valid[c]),
-        .burst_ready_i(arb_gnt[c] && arb_ready),
-        .burst_beat_o (split[c].beat),
-        .burst_len_o  (split[c].len),
-        .burst_first_o(split[c].first),
-        .burst_last_o (split[c].last),
-        .req_offset_o (split[c].offset),
-        .req_end_o    (split[c].last_byte),
-        .req_beats_o  (),
-        .req_extra_o  (split[c].extra),
-        .req_tag_o    (split[c].tag)
+        .clk           (clk),
+        .rst_ni        (rst_ni),
+        .enable_i      (enable_i),
+        .req_valid_i   (req_valid_i[c]),
+        .req_ready_o   (req_ready_o[c]),
+        .req_addr_i    (req_i[c].addr),
+        .req_len_i     (req_i[c].len),
+        .req_tag_i     (req_i[c].tag),
+        .cancel_i      (1'b0),
+        .cancel_tag_i  ('0),
+        .cancel_mask_i ('0),
+        .burst_valid_o (split_valid[c]),
+        .burst_ready_i (arb_gnt[c] && arb_ready),
+        .burst_beat_o  (split[c].beat),
+        .burst_len_o   (split[c].len),
+        .burst_first_o (split[c].first),
+        .burst_last_o  (split[c].last),
+        .req_offset_o  (split[c].offset),
+        .req_end_o     (split[c].last_byte),
+        .req_beats_o   (),
+        .req_extra_o   (split[c].extra),
+        .req_tag_o     (split[c].tag),
+        .burst_cancel_o()
     );
 
     assign arb_req[c] = split_valid[c];

@@ -10,52 +10,57 @@ module shm_regs
     parameter type      lite_req_t = shm_lite_req_t,
     parameter type      lite_rsp_t = shm_lite_rsp_t
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_ni,
+    input  logic                                     clk,
+    input  logic                                     rst_ni,
     // register slave
-    input  lite_req_t                            lite_req_i,
-    output lite_rsp_t                            lite_rsp_o,
-    output logic                                 irq_o,
+    input  lite_req_t                                lite_req_i,
+    output lite_rsp_t                                lite_rsp_o,
+    output logic                                     irq_o,
     // descriptor reads
-    output logic                                 desc_rd_req_valid_o,
-    input  logic                                 desc_rd_req_ready_i,
-    output shm_dma_rd_req_t                      desc_rd_req_o,
-    input  logic                                 desc_rd_rsp_valid_i,
-    input  shm_dma_rd_rsp_t                      desc_rd_rsp_i,
+    output logic                                     desc_rd_req_valid_o,
+    input  logic                                     desc_rd_req_ready_i,
+    output shm_dma_rd_req_t                          desc_rd_req_o,
+    input  logic                                     desc_rd_rsp_valid_i,
+    input  shm_dma_rd_rsp_t                          desc_rd_rsp_i,
+    output logic                                     desc_rd_cancel_o,
+    output logic            [SHM_DMA_TAG_W-1:0]      desc_rd_cancel_tag_o,
+    output logic            [SHM_DMA_TAG_W-1:0]      desc_rd_cancel_mask_o,
+    input  logic                                     desc_rd_issued_i,
+    input  logic            [SHM_DMA_TAG_W-1:0]      desc_rd_issued_tag_i,
     // completion record writes
-    output logic                                 cpl_wr_req_valid_o,
-    input  logic                                 cpl_wr_req_ready_i,
-    output shm_dma_wr_req_t                      cpl_wr_req_o,
-    output logic                                 cpl_wr_dat_valid_o,
-    input  logic                                 cpl_wr_dat_ready_i,
-    output shm_dma_wr_dat_t                      cpl_wr_dat_o,
-    input  logic                                 cpl_wr_rsp_valid_i,
-    input  shm_dma_wr_rsp_t                      cpl_wr_rsp_i,
+    output logic                                     cpl_wr_req_valid_o,
+    input  logic                                     cpl_wr_req_ready_i,
+    output shm_dma_wr_req_t                          cpl_wr_req_o,
+    output logic                                     cpl_wr_dat_valid_o,
+    input  logic                                     cpl_wr_dat_ready_i,
+    output shm_dma_wr_dat_t                          cpl_wr_dat_o,
+    input  logic                                     cpl_wr_rsp_valid_i,
+    input  shm_dma_wr_rsp_t                          cpl_wr_rsp_i,
     // search unit
-    output logic                                 set_valid_o,
-    input  logic                                 set_ready_i,
-    output shm_set_desc_t                        set_o,
-    input  logic                                 cpl_valid_i,
-    output logic                                 cpl_ready_o,
-    input  shm_cpl_req_t                         cpl_i,
+    output logic                                     set_valid_o,
+    input  logic                                     set_ready_i,
+    output shm_set_desc_t                            set_o,
+    input  logic                                     cpl_valid_i,
+    output logic                                     cpl_ready_o,
+    input  shm_cpl_req_t                             cpl_i,
     // PBCH jobs to the search unit
-    output logic                                 pbch_valid_o,
-    input  logic                                 pbch_ready_i,
-    output shm_pbch_desc_t                       pbch_o,
+    output logic                                     pbch_valid_o,
+    input  logic                                     pbch_ready_i,
+    output shm_pbch_desc_t                           pbch_o,
     // UCI jobs to the encoder and its completions
-    output logic                                 uci_valid_o,
-    input  logic                                 uci_ready_i,
-    output shm_uci_desc_t                        uci_o,
-    input  logic                                 enc_cpl_valid_i,
-    output logic                                 enc_cpl_ready_o,
-    input  shm_cpl_req_t                         enc_cpl_i,
+    output logic                                     uci_valid_o,
+    input  logic                                     uci_ready_i,
+    output shm_uci_desc_t                            uci_o,
+    input  logic                                     enc_cpl_valid_i,
+    output logic                                     enc_cpl_ready_o,
+    input  shm_cpl_req_t                             enc_cpl_i,
     // ring priorities for the decode queue
-    output logic            [SHM_RINGS-1:0][1:0] ring_prio_o,
+    output logic            [    SHM_RINGS-1:0][1:0] ring_prio_o,
     // ring abort
-    output logic            [SHM_RINGS-1:0]      abort_o,
-    input  logic            [SHM_RINGS-1:0]      busy_i,
+    output logic            [    SHM_RINGS-1:0]      abort_o,
+    input  logic            [    SHM_RINGS-1:0]      busy_i,
     // engines
-    input  shm_eng_status_t                      eng_status_i       [CFG.num_engines]
+    input  shm_eng_status_t                          eng_status_i         [CFG.num_engines]
 );
 
   // ===========================================================================
@@ -110,6 +115,7 @@ module shm_regs
   logic [SHM_RINGS-1:0][15:0] ring_cons;
   logic [SHM_RINGS-1:0]       desc_err;
   logic [SHM_RINGS-1:0]       abort_req;
+  logic [SHM_RINGS-1:0]       fetch_stop;
   logic [SHM_RINGS-1:0]       aborting;
   logic [SHM_RINGS-1:0]       abort_done;
   // ring 3 completions gate no FENCE
@@ -153,6 +159,7 @@ module shm_regs
       .ring_cons_i      (ring_cons),
       .desc_err_i       (desc_err),
       .ring_abort_o     (abort_req),
+      .fetch_stop_o     (fetch_stop),
       .ring_aborting_i  (aborting),
       .ring_abort_done_i(abort_done),
       .cpl_base_o       (cpl_base),
@@ -176,6 +183,9 @@ module shm_regs
   logic            [SHM_RINGS-1:0][31:0] fetch_addr;
   logic            [SHM_RINGS-1:0]       fetch_slot;
   logic            [SHM_RINGS-1:0]       fetch_grant;
+  logic            [SHM_RINGS-1:0]       fetch_cancel;
+  logic            [SHM_RINGS-1:0]       fetch_issued;
+  logic                                  issued_slot;
   logic            [SHM_RINGS-1:0]       beat_valid;
   logic                                  beat_slot;
   shm_dma_rd_rsp_t                       beat;
@@ -183,22 +193,31 @@ module shm_regs
   shm_regs_fetch #(
       .CFG(CFG)
   ) u_fetch (
-      .clk                (clk),
-      .rst_ni             (rst_ni),
-      .fetch_valid_i      (fetch_valid),
-      .fetch_addr_i       (fetch_addr),
-      .fetch_slot_i       (fetch_slot),
-      .prio_i             (ring_prio),
-      .fetch_grant_o      (fetch_grant),
-      .desc_rd_req_valid_o(desc_rd_req_valid_o),
-      .desc_rd_req_ready_i(desc_rd_req_ready_i),
-      .desc_rd_req_o      (desc_rd_req_o),
-      .desc_rd_rsp_valid_i(desc_rd_rsp_valid_i),
-      .desc_rd_rsp_i      (desc_rd_rsp_i),
-      .beat_valid_o       (beat_valid),
-      .beat_slot_o        (beat_slot),
-      .beat_o             (beat),
-      .idle_o             (fetch_idle)
+      .clk                  (clk),
+      .rst_ni               (rst_ni),
+      .fetch_valid_i        (fetch_valid),
+      .fetch_addr_i         (fetch_addr),
+      .fetch_slot_i         (fetch_slot),
+      .prio_i               (ring_prio),
+      .fetch_grant_o        (fetch_grant),
+      .stop_i               (fetch_stop),
+      .cancel_o             (fetch_cancel),
+      .issued_o             (fetch_issued),
+      .issued_slot_o        (issued_slot),
+      .desc_rd_req_valid_o  (desc_rd_req_valid_o),
+      .desc_rd_req_ready_i  (desc_rd_req_ready_i),
+      .desc_rd_req_o        (desc_rd_req_o),
+      .desc_rd_rsp_valid_i  (desc_rd_rsp_valid_i),
+      .desc_rd_rsp_i        (desc_rd_rsp_i),
+      .desc_rd_cancel_o     (desc_rd_cancel_o),
+      .desc_rd_cancel_tag_o (desc_rd_cancel_tag_o),
+      .desc_rd_cancel_mask_o(desc_rd_cancel_mask_o),
+      .desc_rd_issued_i     (desc_rd_issued_i),
+      .desc_rd_issued_tag_i (desc_rd_issued_tag_i),
+      .beat_valid_o         (beat_valid),
+      .beat_slot_o          (beat_slot),
+      .beat_o               (beat),
+      .idle_o               (fetch_idle)
   );
 
   // ===========================================================================
@@ -260,6 +279,9 @@ module shm_regs
         .fetch_addr_o  (fetch_addr[r]),
         .fetch_slot_o  (fetch_slot[r]),
         .fetch_grant_i (fetch_grant[r]),
+        .cancel_i      (fetch_cancel[r]),
+        .issued_i      (fetch_issued[r]),
+        .issued_slot_i (issued_slot),
         .beat_valid_i  (beat_valid[r]),
         .beat_slot_i   (beat_slot),
         .beat_i        (beat),

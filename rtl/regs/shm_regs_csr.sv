@@ -28,6 +28,7 @@ module shm_regs_csr
     input  logic            [SHM_RINGS-1:0][15:0] ring_cons_i,
     input  logic            [SHM_RINGS-1:0]       desc_err_i,
     output logic            [SHM_RINGS-1:0]       ring_abort_o,
+    output logic            [SHM_RINGS-1:0]       fetch_stop_o,
     input  logic            [SHM_RINGS-1:0]       ring_aborting_i,
     input  logic            [SHM_RINGS-1:0]       ring_abort_done_i,
     // completion ring
@@ -245,11 +246,17 @@ module shm_regs_csr
   logic [SHM_RINGS-1:0]       ring_stopped_q;
   logic [SHM_RINGS-1:0]       ring_abort_done_q;
   logic [SHM_RINGS-1:0][ 2:0] ring_stat;
+  logic                       en_zero;
+  logic                       ctrl_clear;
+
+  assign en_zero    = wr_strb_i[0] && !wr_data_i[0];
+  assign ctrl_clear = wr_sel == RegCtrl && en_zero && ctrl_en_q;
 
   for (genvar r = 0; r < SHM_RINGS; r++) begin : g_ring
     logic       write;
     logic [3:0] size_merged;
     logic       restart;
+    logic       en_clear;
 
     assign write           = (wr_ring == SHM_RING_W'(r));
     assign size_merged     = 4'(merge({28'b0, ring_size_q[r]}, wr_data_i, wr_mask));
@@ -258,6 +265,11 @@ module shm_regs_csr
 
     // ABORT is a write strobe that the ring ignores while an abort runs
     assign ring_abort_o[r] = write && wr_sel == RegRingCtrl && wr_strb_i[1] && wr_data_i[8];
+    assign en_clear        = write && wr_sel == RegRingCtrl && en_zero && ring_en_q[r];
+
+    // Fetches of the ring that are not yet on the bus are cancelled in the
+    // cycle in which one of these writes reaches the register file.
+    assign fetch_stop_o[r] = ring_abort_o[r] || en_clear || ctrl_clear;
 
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin

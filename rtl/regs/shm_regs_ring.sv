@@ -31,6 +31,9 @@ module shm_regs_ring
     output logic            [ 31:0]       fetch_addr_o,
     output logic                          fetch_slot_o,
     input  logic                          fetch_grant_i,
+    input  logic                          cancel_i,
+    input  logic                          issued_i,
+    input  logic                          issued_slot_i,
     input  logic                          beat_valid_i,
     input  logic                          beat_slot_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -79,6 +82,7 @@ module shm_regs_ring
   logic [  Slots-1:0]                  slot_err_q;
   logic [  Slots-1:0]                  slot_discard_q;
   logic [  Slots-1:0]                  slot_late_q;
+  logic [  Slots-1:0]                  slot_sent_q;
   logic [  Slots-1:0][      1:0]       slot_beat_q;
   logic [  Slots-1:0][ PtrW-1:0]       slot_ptr_q;
   logic                                slot_wr_q;
@@ -104,6 +108,7 @@ module shm_regs_ring
   logic [Entries-1:0][      2:0][15:0] ent_fence_prod_q;
 
   logic                                aborting_q;
+  logic                                was_aborting_q;
   logic                                abort_q;
   logic [        2:0]                  quiet_q;
   logic [       15:0]                  abort_prod_q;
@@ -121,9 +126,10 @@ module shm_regs_ring
   assign err_seen = |(slot_busy_q & slot_err_q & ~slot_discard_q);
 
   // The address register follows CONS one cycle late, so the ring sits out the
-  // cycle after every CONS update.
+  // cycle after every CONS update and every cancel.
   assign fetch_valid_o = active_i && !aborting_q && (prod_i != cons_q)
-      && (used != PtrW'(Entries)) && !slot_busy_q[slot_wr_q] && !err_seen && !fetch_hold_q;
+      && (used != PtrW'(Entries)) && !slot_busy_q[slot_wr_q] && !err_seen && !fetch_hold_q
+      && !cancel_i;
   assign fetch_addr_o = fetch_addr_q;
   assign fetch_slot_o = slot_wr_q;
   assign cons_o = cons_q;
@@ -131,6 +137,23 @@ module shm_regs_ring
   always_ff @(posedge clk) begin
     fetch_addr_q <= {base_i + 26'(cons_q & index_mask), 6'b0};
   end
+
+  // ===========================================================================
+  // Cancel
+  // ===========================================================================
+
+  // A cancel drops every read of the ring that the DMA has not yet issued.
+  // Those are the newest reads, because the DMA issues them in order, so
+  // CONS, the tracker tail and the slot pointer step back over them and the
+  // descriptors are read again later or completed as never read. A slot
+  // already being discarded has no tracker entry.
+  logic [Slots-1:0] drop;
+  logic [Slots-1:0] drop_open;
+  logic [      1:0] drop_entries;
+
+  assign drop         = cancel_i ? (slot_busy_q & ~slot_sent_q) : '0;
+  assign drop_open    = drop & ~slot_discard_q;
+  assign drop_entries = 2'(drop_open[0]) + 2'(drop_open[1]);
 
   // ===========================================================================
   // Descriptor decode at the slot head
@@ -209,10 +232,12 @@ module shm_regs_ring
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      aborting_q <= 1'b0;
-      abort_q    <= 1'b0;
-      quiet_q    <= '0;
+      aborting_q     <= 1'b0;
+      was_aborting_q <= 1'b0;
+      abort_q        <= 1'b0;
+      quiet_q        <= '0;
     end else begin
+      was_aborting_q <= aborting_q;
       if (abort_req_i && !aborting_q) begin
         aborting_q <= 1'b1;
         abort_q    <= 1'b1;
@@ -255,6 +280,7 @@ module shm_regs_ring
       slot_err_q     <= '0;
       slot_discard_q <= '0;
       slot_late_q    <= '0;
+      slot_sent_q    <= '0;
       slot_beat_q    <= '0;
       slot_ptr_q     <= '0;
       slot_wr_q      <= 1'b0;
@@ -266,11 +292,20 @@ module shm_regs_ring
         slot_err_q[slot_wr_q]     <= 1'b0;
         slot_discard_q[slot_wr_q] <= 1'b0;
         slot_late_q[slot_wr_q]    <= 1'b0;
+        slot_sent_q[slot_wr_q]    <= 1'b0;
         slot_beat_q[slot_wr_q]    <= '0;
         slot_ptr_q[slot_wr_q]     <= tail_q;
         slot_wr_q                 <= ~slot_wr_q;
       end
 
+      if (issued_i) begin
+        slot_sent_q[issued_slot_i] <= 1'b1;
+      end
+
+      // The last beat of a descriptor reaches the ring three cycles after it
+      // is taken on the bus, and the ABORT write one cycle after it is
+      // accepted. A last beat in the first cycle of the abort was therefore
+      // taken before the write was accepted, and the read keeps its cookie.
       if (beat_valid_i) begin
         slot_beat_q[beat_slot_i] <= slot_beat_q[beat_slot_i] + 2'd1;
         if (beat_i.err) begin
@@ -278,7 +313,7 @@ module shm_regs_ring
         end
         if (beat_i.last) begin
           slot_done_q[beat_slot_i] <= 1'b1;
-          slot_late_q[beat_slot_i] <= aborting_q;
+          slot_late_q[beat_slot_i] <= aborting_q && was_aborting_q;
         end
       end
 
@@ -290,6 +325,16 @@ module shm_regs_ring
       if (slot_pop) begin
         slot_busy_q[head_slot] <= 1'b0;
         slot_rd_q              <= ~slot_rd_q;
+      end
+
+      for (int k = 0; k < Slots; k++) begin
+        if (drop[k]) begin
+          slot_busy_q[k] <= 1'b0;
+        end
+      end
+      // one slot dropped moves the write pointer back, two leave it in place
+      if (^drop) begin
+        slot_wr_q <= ~slot_wr_q;
       end
 
       // every slot is done by now, and its entry is closed below
@@ -319,9 +364,11 @@ module shm_regs_ring
       cons_q       <= '0;
       fetch_hold_q <= 1'b0;
     end else begin
-      fetch_hold_q <= fetch_grant_i | proc_err;
+      fetch_hold_q <= fetch_grant_i | proc_err | cancel_i;
       if (proc_err) begin
         cons_q <= ent_idx_q[proc_entry] + 16'd1;
+      end else if (drop_entries != '0) begin
+        cons_q <= cons_q - 16'(drop_entries);
       end else if (fetch_grant_i) begin
         cons_q <= cons_q + 16'd1;
       end else if (gen_valid && head_pop_i) begin
@@ -394,6 +441,8 @@ module shm_regs_ring
       // entries allocated after a failed descriptor are freed without completion
       if (proc_err) begin
         tail_q <= slot_ptr_q[head_slot] + PtrW'(1);
+      end else if (drop_entries != '0) begin
+        tail_q <= tail_q - PtrW'(drop_entries);
       end
 
       if (result_take) begin
@@ -567,6 +616,25 @@ module shm_regs_ring
       && (close_proc & close_result) == '0 && (close_proc & close_fence) == '0
       && (close_result & close_fence) == '0
       && ((close_proc | close_result | close_fence) & flush_close) == '0);
+
+  issue_of_open_read :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      issued_i |-> slot_busy_q[issued_slot_i] && !slot_sent_q[issued_slot_i] && !cancel_i);
+
+  // reads are issued in the order in which the slots were filled
+  issue_in_order :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      issued_i && issued_slot_i != slot_rd_q |-> slot_sent_q[slot_rd_q] || !slot_busy_q[slot_rd_q]);
+
+  // only the newest reads are dropped
+  drop_newest :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      drop[slot_rd_q] && slot_busy_q[~slot_rd_q] |-> drop[~slot_rd_q]);
+
+  // no read of the ring is left to be issued after a cancel
+  cancel_leaves_no_read :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      cancel_i |-> !fetch_grant_i ##1 (slot_busy_q & ~slot_sent_q) == '0);
 
   aborted_ring_reads_nothing :
   assert property (@(posedge clk) disable iff (!rst_ni) aborting_q |-> !fetch_valid_o && !fetch_grant_i);

@@ -32,6 +32,20 @@ module shm_top
   shm_dma_rd_req_t rd_req       [SHM_RD_CLIENTS];
   logic            rd_rsp_valid [SHM_RD_CLIENTS];
   shm_dma_rd_rsp_t rd_rsp       [SHM_RD_CLIENTS];
+  logic            rd_cancel     [SHM_RD_CLIENTS];
+  logic [SHM_DMA_TAG_W-1:0] rd_cancel_tag [SHM_RD_CLIENTS];
+  logic [SHM_DMA_TAG_W-1:0] rd_cancel_mask[SHM_RD_CLIENTS];
+  logic            rd_issued     [SHM_RD_CLIENTS];
+  logic [SHM_DMA_TAG_W-1:0] rd_issued_tag [SHM_RD_CLIENTS];
+
+  // only the descriptor reads are ever cancelled
+  for (genvar c = 0; c < SHM_RD_CLIENTS; c++) begin : g_rd_cancel
+    if (c != SHM_RD_DESC) begin : g_none
+      assign rd_cancel[c]      = 1'b0;
+      assign rd_cancel_tag[c]  = '0;
+      assign rd_cancel_mask[c] = '0;
+    end
+  end
 
   logic            wr_req_valid [SHM_WR_CLIENTS];
   logic            wr_req_ready [SHM_WR_CLIENTS];
@@ -131,6 +145,11 @@ module shm_top
       .desc_rd_req_o      (rd_req[SHM_RD_DESC]),
       .desc_rd_rsp_valid_i(rd_rsp_valid[SHM_RD_DESC]),
       .desc_rd_rsp_i      (rd_rsp[SHM_RD_DESC]),
+      .desc_rd_cancel_o     (rd_cancel[SHM_RD_DESC]),
+      .desc_rd_cancel_tag_o (rd_cancel_tag[SHM_RD_DESC]),
+      .desc_rd_cancel_mask_o(rd_cancel_mask[SHM_RD_DESC]),
+      .desc_rd_issued_i     (rd_issued[SHM_RD_DESC]),
+      .desc_rd_issued_tag_i (rd_issued_tag[SHM_RD_DESC]),
       .cpl_wr_req_valid_o (wr_req_valid[SHM_WR_CPL]),
       .cpl_wr_req_ready_i (wr_req_ready[SHM_WR_CPL]),
       .cpl_wr_req_o       (wr_req[SHM_WR_CPL]),
@@ -178,6 +197,11 @@ module shm_top
       .rd_req_i      (rd_req),
       .rd_rsp_valid_o(rd_rsp_valid),
       .rd_rsp_o      (rd_rsp),
+      .rd_cancel_i     (rd_cancel),
+      .rd_cancel_tag_i (rd_cancel_tag),
+      .rd_cancel_mask_i(rd_cancel_mask),
+      .rd_issued_o     (rd_issued),
+      .rd_issued_tag_o (rd_issued_tag),
       .wr_req_valid_i(wr_req_valid),
       .wr_req_ready_o(wr_req_ready),
       .wr_req_i      (wr_req),

@@ -28,6 +28,7 @@ module tb_dma #(
     int unsigned len;
     logic [7:0]  tag;
     int unsigned first_bad;
+    bit          issued;
   } rd_item_t;
 
   typedef struct {
@@ -65,46 +66,56 @@ module tb_dma #(
   // Device under test
   // ===========================================================================
 
-  shm_axi_req_t    axi_req;
-  shm_axi_rsp_t    axi_rsp;
+  shm_axi_req_t          axi_req;
+  shm_axi_rsp_t          axi_rsp;
 
-  logic            rd_req_valid[RdClients];
-  logic            rd_req_ready[RdClients];
-  shm_dma_rd_req_t rd_req      [RdClients];
-  logic            rd_rsp_valid[RdClients];
-  shm_dma_rd_rsp_t rd_rsp      [RdClients];
+  logic                  rd_req_valid  [RdClients];
+  logic                  rd_req_ready  [RdClients];
+  shm_dma_rd_req_t       rd_req        [RdClients];
+  logic                  rd_rsp_valid  [RdClients];
+  shm_dma_rd_rsp_t       rd_rsp        [RdClients];
+  logic                  rd_cancel     [RdClients];
+  logic            [7:0] rd_cancel_tag [RdClients];
+  logic            [7:0] rd_cancel_mask[RdClients];
+  logic                  rd_issued     [RdClients];
+  logic            [7:0] rd_issued_tag [RdClients];
 
-  logic            wr_req_valid[WrClients];
-  logic            wr_req_ready[WrClients];
-  shm_dma_wr_req_t wr_req      [WrClients];
-  logic            wr_dat_valid[WrClients];
-  logic            wr_dat_ready[WrClients];
-  shm_dma_wr_dat_t wr_dat      [WrClients];
-  logic            wr_rsp_valid[WrClients];
-  shm_dma_wr_rsp_t wr_rsp      [WrClients];
+  logic                  wr_req_valid  [WrClients];
+  logic                  wr_req_ready  [WrClients];
+  shm_dma_wr_req_t       wr_req        [WrClients];
+  logic                  wr_dat_valid  [WrClients];
+  logic                  wr_dat_ready  [WrClients];
+  shm_dma_wr_dat_t       wr_dat        [WrClients];
+  logic                  wr_rsp_valid  [WrClients];
+  shm_dma_wr_rsp_t       wr_rsp        [WrClients];
 
   shm_dma #(
       .CFG      (CFG),
       .axi_req_t(shm_axi_req_t),
       .axi_rsp_t(shm_axi_rsp_t)
   ) u_dma (
-      .clk           (clk),
-      .rst_ni        (rst_ni),
-      .axi_req_o     (axi_req),
-      .axi_rsp_i     (axi_rsp),
-      .rd_req_valid_i(rd_req_valid),
-      .rd_req_ready_o(rd_req_ready),
-      .rd_req_i      (rd_req),
-      .rd_rsp_valid_o(rd_rsp_valid),
-      .rd_rsp_o      (rd_rsp),
-      .wr_req_valid_i(wr_req_valid),
-      .wr_req_ready_o(wr_req_ready),
-      .wr_req_i      (wr_req),
-      .wr_dat_valid_i(wr_dat_valid),
-      .wr_dat_ready_o(wr_dat_ready),
-      .wr_dat_i      (wr_dat),
-      .wr_rsp_valid_o(wr_rsp_valid),
-      .wr_rsp_o      (wr_rsp)
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .axi_req_o       (axi_req),
+      .axi_rsp_i       (axi_rsp),
+      .rd_req_valid_i  (rd_req_valid),
+      .rd_req_ready_o  (rd_req_ready),
+      .rd_req_i        (rd_req),
+      .rd_rsp_valid_o  (rd_rsp_valid),
+      .rd_rsp_o        (rd_rsp),
+      .rd_cancel_i     (rd_cancel),
+      .rd_cancel_tag_i (rd_cancel_tag),
+      .rd_cancel_mask_i(rd_cancel_mask),
+      .rd_issued_o     (rd_issued),
+      .rd_issued_tag_o (rd_issued_tag),
+      .wr_req_valid_i  (wr_req_valid),
+      .wr_req_ready_o  (wr_req_ready),
+      .wr_req_i        (wr_req),
+      .wr_dat_valid_i  (wr_dat_valid),
+      .wr_dat_ready_o  (wr_dat_ready),
+      .wr_dat_i        (wr_dat),
+      .wr_rsp_valid_o  (wr_rsp_valid),
+      .wr_rsp_o        (wr_rsp)
   );
 
   // ===========================================================================
@@ -193,6 +204,7 @@ module tb_dma #(
     item.len       = len;
     item.tag       = 8'($urandom);
     item.first_bad = len;
+    item.issued    = 1'b0;
     for (int unsigned i = 0; i < len; i++) begin
       if (rd_resp(addr + i) != 2'b00) begin
         item.first_bad = i;
@@ -344,23 +356,67 @@ module tb_dma #(
   // Read clients
   // ===========================================================================
 
+  // A cancel drops every matching request whose first burst has not been
+  // issued, the one taken in the cancel cycle included. Those get no data.
+  int unsigned       cancel_pct;
+  logic        [7:0] cancel_masks  [] = '{8'h00, 8'h01, 8'h03, 8'h06, 8'hFF};
+  int unsigned       cancel_taken;
+  int unsigned       cancel_queued;
+  int unsigned       direct_issues;
+  bit                direct_due;
+  logic              ar_valid_prev;
+
+  function automatic bit cancel_hit(input int c, input logic [7:0] tag);
+    return rd_cancel[c] && ((tag ^ rd_cancel_tag[c]) & rd_cancel_mask[c]) == 8'h00;
+  endfunction
+
   always @(posedge clk) begin
     for (int c = 0; c < RdClients; c++) begin
       shm_dma_rd_req_t req;
 
       if (!rst_ni) begin
-        if (rd_req_ready[c] || rd_rsp_valid[c]) begin
+        if (rd_req_ready[c] || rd_rsp_valid[c] || rd_issued[c]) begin
           fail($sformatf("read client %0d active in reset", c));
         end
         rd_open[c].delete();
         rd_beat[c] = 0;
       end else begin
+        // the first burst of the oldest request not yet issued
+        if (rd_issued[c]) begin
+          int k;
+          k = -1;
+          for (int i = 0; i < rd_open[c].size() && k < 0; i++) begin
+            if (!rd_open[c][i].issued) k = i;
+          end
+          if (k < 0) begin
+            fail($sformatf("read %0d issue with nothing waiting", c));
+          end else begin
+            if (rd_issued_tag[c] != rd_open[c][k].tag) begin
+              fail($sformatf(
+                   "read %0d issue of tag %h, not %h", c, rd_issued_tag[c], rd_open[c][k].tag));
+            end
+            if (cancel_hit(c, rd_issued_tag[c])) begin
+              fail($sformatf("read %0d issue of tag %h in its cancel cycle", c, rd_issued_tag[c]));
+            end
+            rd_open[c][k].issued = 1'b1;
+          end
+        end
+        if (rd_cancel[c]) begin
+          for (int i = rd_open[c].size() - 1; i >= 0; i--) begin
+            if (!rd_open[c][i].issued && cancel_hit(c, rd_open[c][i].tag)) begin
+              rd_open[c].delete(i);
+              cancel_queued++;
+            end
+          end
+        end
         if (rd_req_valid[c] && rd_req_ready[c]) begin
-          rd_open[c].push_back(rd_cur[c]);
+          if (cancel_hit(c, rd_cur[c].tag)) cancel_taken++;
+          else rd_open[c].push_back(rd_cur[c]);
           rd_shown[c] = 1'b0;
         end
         if (rd_rsp_valid[c]) begin
           if (rd_open[c].size() == 0) fail($sformatf("read %0d response with nothing open", c));
+          else if (!rd_open[c][0].issued) fail($sformatf("read %0d response before its issue", c));
           else check_read_beat(c);
         end
       end
@@ -373,9 +429,22 @@ module tb_dma #(
       req.addr = rd_cur[c].addr;
       req.len  = 16'(rd_cur[c].len);
       req.tag  = rd_cur[c].tag;
-      rd_req_valid[c] <= rd_shown[c];
-      rd_req[c]       <= rd_shown[c] ? req : '0;
+      rd_req_valid[c]   <= rd_shown[c];
+      rd_req[c]         <= rd_shown[c] ? req : '0;
+      rd_cancel[c]      <= rst_ni && chance(cancel_pct);
+      rd_cancel_tag[c]  <= 8'($urandom);
+      rd_cancel_mask[c] <= cancel_masks[$urandom_range(cancel_masks.size()-1)];
     end
+
+    // ARVALID of the descriptor client rises in the cycle after its issue
+    if (rst_ni && direct_due) begin
+      if (!axi_req.ar_valid || axi_req.ar.id != 4'(SHM_RD_DESC) || ar_valid_prev) begin
+        fail("descriptor read not on AR in the cycle after its issue");
+      end
+    end
+    direct_due = rst_ni && rd_issued[SHM_RD_DESC];
+    if (direct_due) direct_issues++;
+    ar_valid_prev = rst_ni && axi_req.ar_valid;
   end
 
   // ===========================================================================
@@ -526,10 +595,12 @@ module tb_dma #(
     errors       = 0;
     rd_err_beats = 0;
     wr_err_rsps  = 0;
+    // a client keeps its cancel low in reset, from the start
     for (int c = 0; c < RdClients; c++) begin
-      rd_shown[c] = 1'b0;
-      rd_done[c]  = 0;
-      rd_beat[c]  = 0;
+      rd_shown[c]  = 1'b0;
+      rd_done[c]   = 0;
+      rd_beat[c]   = 0;
+      rd_cancel[c] = 1'b0;
     end
     for (int c = 0; c < WrClients; c++) begin
       wr_shown[c]   = 1'b0;
@@ -538,10 +609,15 @@ module tb_dma #(
       wr_next[1][c] = WR_ERR_BASE + WR_SPAN * c;
     end
     settings(70, 80, 30, 60);
-    aw_wait_w = 1'b0;
+    aw_wait_w     = 1'b0;
+    cancel_pct    = 0;
+    cancel_taken  = 0;
+    cancel_queued = 0;
+    direct_issues = 0;
+    direct_due    = 1'b0;
     // a falling edge at the start so the asynchronous reset path is used
-    phase = "reset";
-    rst_ni = 1'b1;
+    phase         = "reset";
+    rst_ni        = 1'b1;
     #0.25ns rst_ni = 1'b0;
     repeat (6) @(posedge clk);
     @(negedge clk);
@@ -584,6 +660,22 @@ module tb_dma #(
     random_traffic(60, 40, 1'b1);
     drain();
 
+    // Cancels on every read client. Descriptor reads are 64-byte aligned, as
+    // the registers issue them, and the others keep their random shapes.
+    phase = "cancel";
+    settings(60, 70, 40, 60);
+    cancel_pct = 4;
+    for (int n = 0; n < 80; n++) begin
+      add_read(SHM_RD_DESC, RD_CLEAN_BASE + 32'h40 * $urandom_range(4095), 64);
+    end
+    random_traffic(30, 10, 1'b1);
+    drain();
+    cancel_pct = 0;
+    if (cancel_taken == 0 || cancel_queued == 0) begin
+      fail($sformatf(
+           "cancels dropped %0d requests on the port and %0d inside", cancel_taken, cancel_queued));
+    end
+
     phase = "reset in traffic";
     settings(60, 70, 40, 70);
     random_traffic(20, 20, 1'b1);
@@ -622,6 +714,8 @@ module tb_dma #(
     end
     $display("error beats %0d, error writes %0d, early W beats %0d, %0d cycles", rd_err_beats,
              wr_err_rsps, w_early, cycle);
+    $display("cancelled %0d requests on the port and %0d inside, %0d descriptor issues",
+             cancel_taken, cancel_queued, direct_issues);
     if (errors + mem_errors != 0) begin
       $display("FAIL %0d testbench and %0d memory model errors", errors, mem_errors);
       $fatal(1, "tb_dma failed");

@@ -77,6 +77,11 @@ module tb_regs;
   shm_dma_rd_req_t            desc_req;
   logic                       desc_rsp_valid;
   shm_dma_rd_rsp_t            desc_rsp;
+  logic                       desc_cancel;
+  logic            [7:0]      desc_cancel_tag;
+  logic            [7:0]      desc_cancel_mask;
+  logic                       desc_issued;
+  logic            [7:0]      desc_issued_tag;
 
   logic                       cw_req_valid;
   logic                       cw_req_ready;
@@ -108,7 +113,7 @@ module tb_regs;
   logic            [3:0]      abort;
   logic            [3:0]      busy;
 
-  shm_eng_status_t            eng_status     [NE];
+  shm_eng_status_t            eng_status       [NE];
 
   initial begin
     clk = 1'b0;
@@ -120,43 +125,48 @@ module tb_regs;
   shm_regs #(
       .CFG(CFG)
   ) u_dut (
-      .clk                (clk),
-      .rst_ni             (rst_ni),
-      .lite_req_i         (lite_req),
-      .lite_rsp_o         (lite_rsp),
-      .irq_o              (irq),
-      .desc_rd_req_valid_o(desc_req_valid),
-      .desc_rd_req_ready_i(desc_req_ready),
-      .desc_rd_req_o      (desc_req),
-      .desc_rd_rsp_valid_i(desc_rsp_valid),
-      .desc_rd_rsp_i      (desc_rsp),
-      .cpl_wr_req_valid_o (cw_req_valid),
-      .cpl_wr_req_ready_i (cw_req_ready),
-      .cpl_wr_req_o       (cw_req),
-      .cpl_wr_dat_valid_o (cw_dat_valid),
-      .cpl_wr_dat_ready_i (cw_dat_ready),
-      .cpl_wr_dat_o       (cw_dat),
-      .cpl_wr_rsp_valid_i (cw_rsp_valid),
-      .cpl_wr_rsp_i       (cw_rsp),
-      .set_valid_o        (set_valid),
-      .set_ready_i        (set_ready),
-      .set_o              (set_desc),
-      .cpl_valid_i        (cpl_valid),
-      .cpl_ready_o        (cpl_ready),
-      .cpl_i              (cpl_req),
-      .pbch_valid_o       (pbch_valid),
-      .pbch_ready_i       (pbch_ready),
-      .pbch_o             (pbch_desc),
-      .uci_valid_o        (uci_valid),
-      .uci_ready_i        (uci_ready),
-      .uci_o              (uci_desc),
-      .enc_cpl_valid_i    (enc_cpl_valid),
-      .enc_cpl_ready_o    (enc_cpl_ready),
-      .enc_cpl_i          (enc_cpl_req),
-      .ring_prio_o        (ring_prio),
-      .abort_o            (abort),
-      .busy_i             (busy),
-      .eng_status_i       (eng_status)
+      .clk                  (clk),
+      .rst_ni               (rst_ni),
+      .lite_req_i           (lite_req),
+      .lite_rsp_o           (lite_rsp),
+      .irq_o                (irq),
+      .desc_rd_req_valid_o  (desc_req_valid),
+      .desc_rd_req_ready_i  (desc_req_ready),
+      .desc_rd_req_o        (desc_req),
+      .desc_rd_rsp_valid_i  (desc_rsp_valid),
+      .desc_rd_rsp_i        (desc_rsp),
+      .desc_rd_cancel_o     (desc_cancel),
+      .desc_rd_cancel_tag_o (desc_cancel_tag),
+      .desc_rd_cancel_mask_o(desc_cancel_mask),
+      .desc_rd_issued_i     (desc_issued),
+      .desc_rd_issued_tag_i (desc_issued_tag),
+      .cpl_wr_req_valid_o   (cw_req_valid),
+      .cpl_wr_req_ready_i   (cw_req_ready),
+      .cpl_wr_req_o         (cw_req),
+      .cpl_wr_dat_valid_o   (cw_dat_valid),
+      .cpl_wr_dat_ready_i   (cw_dat_ready),
+      .cpl_wr_dat_o         (cw_dat),
+      .cpl_wr_rsp_valid_i   (cw_rsp_valid),
+      .cpl_wr_rsp_i         (cw_rsp),
+      .set_valid_o          (set_valid),
+      .set_ready_i          (set_ready),
+      .set_o                (set_desc),
+      .cpl_valid_i          (cpl_valid),
+      .cpl_ready_o          (cpl_ready),
+      .cpl_i                (cpl_req),
+      .pbch_valid_o         (pbch_valid),
+      .pbch_ready_i         (pbch_ready),
+      .pbch_o               (pbch_desc),
+      .uci_valid_o          (uci_valid),
+      .uci_ready_i          (uci_ready),
+      .uci_o                (uci_desc),
+      .enc_cpl_valid_i      (enc_cpl_valid),
+      .enc_cpl_ready_o      (enc_cpl_ready),
+      .enc_cpl_i            (enc_cpl_req),
+      .ring_prio_o          (ring_prio),
+      .abort_o              (abort),
+      .busy_i               (busy),
+      .eng_status_i         (eng_status)
   );
 
   // ===========================================================================
@@ -265,49 +275,182 @@ module tb_regs;
   // Descriptor read client model
   // ===========================================================================
 
+  // The model keeps the DMA's timing. A request taken in cycle t can be issued
+  // from cycle t + 2, only into an empty AR register, and its ARVALID rises in
+  // the cycle after the issue. A cancel drops every matching request that is
+  // not yet issued, including the one on the port, which it takes.
   int                 desc_ready_pct = 80;
   int                 desc_lat_min = 2;
   int                 desc_lat_max = 20;
   bit                 desc_gaps = 1'b1;
+  int                 desc_wait_pct = 30;
+  int                 desc_wait_max = 4;
+  int                 ar_stall_pct = 30;
+  int                 ar_stall_max = 3;
+
+  // fixed timing of the directed stop test, unused while negative
+  int                 port_hold_fix = -1;
+  int                 desc_wait_fix = -1;
+  int                 ar_stall_fix = -1;
 
   typedef struct {
     logic [31:0] addr;
-    logic [7:0]  tag;
+    logic [7:0] tag;
     int unsigned due;
     int unsigned gen;
+    int unsigned from;
   } rd_t;
 
-  rd_t rd_q[$];
-  rd_t rd_cur;
-  bit rd_busy;
-  int rd_beat;
-  int rd_err_beat;
+  // taken and not issued, issued in this cycle, raised on AR, accepted
+  rd_t               pend_q          [$];
+  rd_t               plan;
+  rd_t               ar_cur;
+  bit                ar_busy;
+  int                ar_left;
+  rd_t               rd_q            [$];
+  rd_t               rd_cur;
+  bit                rd_busy;
+  int                rd_beat;
+  int                rd_err_beat;
+  logic              desc_ready_q;
+  logic              plan_valid_q;
+  logic        [7:0] plan_tag_q;
+  int                port_age;
+
+  int unsigned       cancel_port;
+  int unsigned       cancel_pend;
+  int unsigned       cancel_plan;
+  int unsigned       cancel_raised;
+  int unsigned       ar_raised_total;
+
+  // Stop bound: after a write that aborts a ring or clears an EN bit is
+  // accepted in cycle A (the later of its AW and W handshakes), no request
+  // of the ring may appear on the port and no AR of it may rise after cycle
+  // A + 1, until a later write lifts every stop of the ring. Bit 0 of the
+  // reason is the abort, bit 1 RING_CTRL.EN and bit 2 CTRL.EN.
+  logic        [2:0] stop_why        [4];
+  int                stop_edge       [4];
+  bit                abort_over      [4];
+  int unsigned       stop_accept;
+  int unsigned       bound_checks;
+
+  function automatic bit cancel_hit(logic [7:0] tag);
+    return desc_cancel && ((tag ^ desc_cancel_tag) & desc_cancel_mask) == 8'h00;
+  endfunction
+
+  function automatic void check_bound(int r, int unsigned first, string what);
+    bound_checks++;
+    if (stop_why[r] != 0 && int'(first) > stop_edge[r]) begin
+      fail($sformatf(
+           "%s of ring %0d in cycle %0d, after its stop took effect (bound %0d, 0x%0h)",
+           what,
+           r,
+           first,
+           stop_edge[r],
+           stop_why[r]
+           ));
+    end
+  endfunction
+
+  function automatic int draw(int fixed, int pct, int max);
+    if (fixed >= 0) return fixed;
+    return ($urandom_range(99) < pct) ? $urandom_range(max, 1) : 0;
+  endfunction
+
+  // written out, so that an event-driven simulator follows every operand
+  assign desc_req_ready = desc_ready_q
+      || (rst_ni && desc_cancel && ((desc_req.tag ^ desc_cancel_tag) & desc_cancel_mask) == 8'h00);
+  assign desc_issued = plan_valid_q
+      && !(desc_cancel && ((plan_tag_q ^ desc_cancel_tag) & desc_cancel_mask) == 8'h00);
+  assign desc_issued_tag = plan_tag_q;
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
+      pend_q.delete();
       rd_q.delete();
-      rd_busy = 1'b0;
-      desc_req_ready <= 1'b0;
+      ar_busy  = 1'b0;
+      rd_busy  = 1'b0;
+      port_age = 0;
+      desc_ready_q   <= 1'b0;
+      plan_valid_q   <= 1'b0;
+      plan_tag_q     <= '0;
       desc_rsp_valid <= 1'b0;
       desc_rsp       <= '0;
     end else begin
-      if (desc_req_valid && desc_req_ready) begin
-        rd_t t;
-        int  ring;
-        ring = int'(desc_req.tag[2:1]);
-        check_eq("descriptor read length", 64'(desc_req.len), 64);
-        check_eq("descriptor read alignment", 64'(desc_req.addr[5:0]), 0);
-        t.addr = desc_req.addr;
-        t.tag  = desc_req.tag;
-        t.due  = cyc + 32'($urandom_range(desc_lat_max, desc_lat_min));
-        t.gen  = restart_gen[ring];
-        rd_q.push_back(t);
-        fetch_count[ring]++;
-        fetch_log.push_back(ring);
-        fetch_cycle = cyc;
-        fetch_total++;
+      bit next_plan;
+
+      // a cancel drops the requests that wait inside
+      if (desc_cancel) begin
+        if (ar_busy && cancel_hit(ar_cur.tag)) cancel_raised++;
+        for (int i = pend_q.size() - 1; i >= 0; i--) begin
+          if (cancel_hit(pend_q[i].tag)) begin
+            pend_q.delete(i);
+            cancel_pend++;
+          end
+        end
       end
-      desc_req_ready <= ($urandom_range(99) < desc_ready_pct);
+
+      if (desc_req_valid && desc_req_ready) begin
+        if (cancel_hit(desc_req.tag)) begin
+          cancel_port++;
+        end else begin
+          rd_t t;
+          int  ring;
+          ring = int'(desc_req.tag[2:1]);
+          check_eq("descriptor read length", 64'(desc_req.len), 64);
+          check_eq("descriptor read alignment", 64'(desc_req.addr[5:0]), 0);
+          t.addr = desc_req.addr;
+          t.tag  = desc_req.tag;
+          t.due  = 0;
+          t.gen  = restart_gen[ring];
+          t.from = cyc + 2 + 32'(draw(desc_wait_fix, desc_wait_pct, desc_wait_max));
+          pend_q.push_back(t);
+        end
+      end
+
+      // the interconnect takes the AR after its stall
+      if (ar_busy) begin
+        if (ar_left == 0) begin
+          ar_cur.due = cyc + 32'($urandom_range(desc_lat_max, desc_lat_min));
+          rd_q.push_back(ar_cur);
+          ar_busy = 1'b0;
+        end else begin
+          ar_left--;
+        end
+      end
+
+      // the issue of this cycle raises ARVALID in the next one
+      if (plan_valid_q) begin
+        if (cancel_hit(plan.tag)) begin
+          cancel_plan++;
+        end else begin
+          int ring;
+          ring    = int'(plan.tag[2:1]);
+          ar_cur  = plan;
+          ar_busy = 1'b1;
+          ar_left = draw(ar_stall_fix, ar_stall_pct, ar_stall_max);
+          check_bound(ring, cyc + 1, "descriptor AR");
+          fetch_count[ring]++;
+          fetch_log.push_back(ring);
+          fetch_cycle = cyc + 1;
+          fetch_total++;
+          ar_raised_total++;
+        end
+      end
+
+      next_plan = !ar_busy && pend_q.size() != 0 && pend_q[0].from <= cyc + 1;
+      if (next_plan) plan = pend_q.pop_front();
+      plan_valid_q <= next_plan;
+      plan_tag_q   <= next_plan ? plan.tag : 8'h00;
+
+      // The port takes a request after it has been shown for port_hold_fix
+      // cycles, or at random, and only with room in the two stages.
+      if (desc_req_valid && !desc_req_ready) port_age++;
+      else port_age = 0;
+      desc_ready_q <= (pend_q.size() + 32'(next_plan) < 2) &&
+          ((port_hold_fix >= 0) ? port_age >= port_hold_fix : $urandom_range(
+          99
+      ) < desc_ready_pct);
 
       desc_rsp_valid <= 1'b0;
       if (!rd_busy && rd_q.size() != 0 && rd_q[0].due <= cyc) begin
@@ -336,6 +479,87 @@ module tb_regs;
           end
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Stop bound monitor
+  // ===========================================================================
+
+  bit                 lw_aw_seen;
+  bit                 lw_w_seen;
+  int unsigned        lw_aw_cyc;
+  int unsigned        lw_w_cyc;
+  logic        [11:0] lw_addr;
+  logic        [31:0] lw_data;
+  logic        [ 3:0] lw_strb;
+  bit                 req_shown;
+
+  function automatic void stop_ring(int r, int bit_index, int unsigned accept);
+    if (stop_why[r] == 0) stop_edge[r] = int'(accept) + 1;
+    stop_why[r][bit_index] = 1'b1;
+  endfunction
+
+  // A write is accepted once both of its handshakes are in, and takes effect
+  // on the rings in the cycle after.
+  function automatic void write_accepted(int unsigned accept);
+    logic [31:0] a;
+    a = {20'h0, lw_addr[11:2], 2'b00};
+    if (a == CTRL && lw_strb[0]) begin
+      for (int r = 0; r < 4; r++) begin
+        if (!lw_data[0]) stop_ring(r, 2, accept);
+        else stop_why[r][2] = 1'b0;
+      end
+      if (!lw_data[0]) stop_accept = accept;
+    end
+    for (int r = 0; r < 4; r++) begin
+      if (a == ring_reg(r, RING_CTRL) && lw_strb[0]) begin
+        if (!lw_data[0]) begin
+          stop_ring(r, 1, accept);
+          stop_accept = accept;
+        end else begin
+          stop_why[r][1] = 1'b0;
+        end
+      end
+      if (a == ring_reg(r, RING_CTRL) && lw_strb[1] && lw_data[8]) begin
+        stop_ring(r, 0, accept);
+        stop_accept = accept;
+      end
+      if (a == ring_reg(r, RING_STAT) && lw_strb[0] && lw_data[0] && abort_over[r]) begin
+        stop_why[r][0] = 1'b0;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      lw_aw_seen = 1'b0;
+      lw_w_seen  = 1'b0;
+      req_shown  = 1'b0;
+      for (int r = 0; r < 4; r++) stop_why[r] = '0;
+    end else begin
+      if (lite_req.aw_valid && lite_rsp.aw_ready) begin
+        lw_aw_seen = 1'b1;
+        lw_aw_cyc  = cyc;
+        lw_addr    = lite_req.aw.addr[11:0];
+      end
+      if (lite_req.w_valid && lite_rsp.w_ready) begin
+        lw_w_seen = 1'b1;
+        lw_w_cyc  = cyc;
+        lw_data   = lite_req.w.data;
+        lw_strb   = lite_req.w.strb;
+      end
+      if (lw_aw_seen && lw_w_seen) begin
+        write_accepted((lw_aw_cyc > lw_w_cyc) ? lw_aw_cyc : lw_w_cyc);
+        lw_aw_seen = 1'b0;
+        lw_w_seen  = 1'b0;
+      end
+
+      // a new request on the port comes from a fetch decision one cycle earlier
+      if (desc_req_valid && !req_shown) begin
+        check_bound(int'(desc_req.tag[2:1]), cyc, "descriptor request");
+      end
+      req_shown = desc_req_valid && !desc_req_ready;
     end
   end
 
@@ -417,9 +641,18 @@ module tb_regs;
       end else begin
         own = read_in_time && (d[71:64] != SHM_ST_ABORTED);
       end
+      // The DMA hands the last beat of a descriptor to the ring three cycles
+      // after it is taken on the bus, and the ABORT write reaches the ring one
+      // cycle after it is accepted. A last beat up to one cycle after the
+      // abort took effect was taken on the bus before the write, and one two
+      // cycles after it in the cycle of the write, where the cookie is free.
       if (!own) begin
+        bit read_before;
+        bit read_with;
+        read_before  = (x.read_edge >= 0) && (x.read_edge <= x.abort_edge + 1);
+        read_with    = (x.read_edge == x.abort_edge + 2);
         status       = SHM_ST_ABORTED;
-        cookie_valid = read_in_time && !x.read_err;
+        cookie_valid = (read_before || (read_with && d[62])) && !x.read_err;
         if (x.armed) descs[xi].armed = 1'b0;
         aborted_records++;
         if (cookie_valid) aborted_with_cookie++;
@@ -569,6 +802,7 @@ module tb_regs;
   int late_pct = 0;
   int unsigned same_cycle_results;
   int unsigned late_results;
+  int unsigned pbch_take_cyc;
   logic [3:0] busy_force = '0;
 
   typedef struct {
@@ -700,6 +934,7 @@ module tb_regs;
         dec_q.push_back(j);
       end
       if (pbch_valid && pbch_ready) begin
+        pbch_take_cyc = cyc;
         j = take_job(1, pbch_desc.job, search_lat_min, search_lat_max);
         if (j.x >= 0) check_pbch(descs[j.x], pbch_desc);
         dec_q.push_back(j);
@@ -788,20 +1023,8 @@ module tb_regs;
   logic        [3:0] abort_prev = '0;
   int                abort_live_edge [4] = '{-1, -1, -1, -1};
   int unsigned       quiet_hist      [4];
-  int unsigned       req_since;
-  bit                req_prev;
 
   always @(posedge clk) begin
-    if (desc_req_valid && !req_prev) req_since = cyc;
-    req_prev = desc_req_valid && !desc_req_ready;
-    if (desc_req_valid && desc_req_ready) begin
-      int rr;
-      rr = int'(desc_req.tag[2:1]);
-      if (abort_live_edge[rr] >= 0 && int'(req_since) > abort_live_edge[rr]) begin
-        fail($sformatf("descriptor read of ring %0d during its abort", rr));
-      end
-    end
-
     for (int r = 0; r < 4; r++) begin
       quiet_hist[r] = (quiet_hist[r] << 1) | 32'(abort[r] && !busy[r]);
       if (rst_ni && abort[r] && !abort_prev[r]) begin
@@ -827,6 +1050,14 @@ module tb_regs;
         end
         if (desc_req_valid && int'(desc_req.tag[2:1]) == r) begin
           fail($sformatf("ring %0d abort ended with a read request waiting", r));
+        end
+        foreach (pend_q[i]) begin
+          if (int'(pend_q[i].tag[2:1]) == r)
+            fail($sformatf("ring %0d abort ended with a read not yet issued", r));
+        end
+        if ((plan_valid_q && int'(plan_tag_q[2:1]) == r) || (ar_busy && int'(ar_cur.tag[2:1]) == r))
+        begin
+          fail($sformatf("ring %0d abort ended with a read not yet on the bus", r));
         end
       end
       abort_prev[r] = rst_ni && abort[r];
@@ -869,12 +1100,35 @@ module tb_regs;
   // Reset checks
   // ===========================================================================
 
+  // the first check waits for the first falling edge of the reset
+  bit reset_applied = 1'b0;
+
+  always @(negedge rst_ni) reset_applied = 1'b1;
+
   always @(negedge clk) begin
-    if (!rst_ni) begin
+    if (!rst_ni && reset_applied) begin
       if (lite_rsp.aw_ready || lite_rsp.w_ready || lite_rsp.ar_ready || lite_rsp.b_valid ||
           lite_rsp.r_valid || desc_req_valid || cw_req_valid || cw_dat_valid || set_valid ||
           pbch_valid || uci_valid || abort != '0 || irq) begin
-        fail("ready or valid high during reset");
+        fail($sformatf(
+             "ready or valid high during reset: lite %b, desc %b, cpl %b, jobs %b, abort %b, irq %b",
+             {
+               lite_rsp.aw_ready,
+               lite_rsp.w_ready,
+               lite_rsp.ar_ready,
+               lite_rsp.b_valid,
+               lite_rsp.r_valid
+             },
+             desc_req_valid,
+             {
+               cw_req_valid, cw_dat_valid
+             },
+             {
+               set_valid, pbch_valid, uci_valid
+             },
+             abort,
+             irq
+             ));
       end
     end
   end
@@ -883,8 +1137,8 @@ module tb_regs;
   // Register driver
   // ===========================================================================
 
-  int          r_ready_pct = 70;
-  int          b_ready_pct = 70;
+  int r_ready_pct = 70;
+  int b_ready_pct = 70;
 
   task automatic bus_read(input logic [31:0] addr, output logic [31:0] data,
                           output logic [1:0] resp);
@@ -892,7 +1146,7 @@ module tb_regs;
     lite_req.ar.addr  <= addr;
     lite_req.ar.prot  <= '0;
     do @(posedge clk); while (!lite_rsp.ar_ready);
-    eng_snap    = eng_cnt_next;
+    eng_snap = eng_cnt_next;
     lite_req.ar_valid <= 1'b0;
     do begin
       lite_req.r_ready <= ($urandom_range(99) < r_ready_pct);
@@ -1062,6 +1316,7 @@ module tb_regs;
     desc_err_ring_q.delete();
     fetch_log.delete();
     cpl_err_flag = 1'b0;
+    for (int r = 0; r < 4; r++) abort_over[r] = 1'b1;
   endfunction
 
   task automatic setup_rings(int unsigned cpl_size_log);
@@ -2099,14 +2354,19 @@ module tb_regs;
   // Ring abort
   // ===========================================================================
 
-  task automatic start_abort(int r);
+  function automatic void prepare_abort(int r);
     abort_limit[r] = prod_rung[r];
+    abort_over[r]  = 1'b0;
     foreach (posted[r][i]) begin
       if (descs[posted[r][i]].idx < abort_limit[r]) begin
         descs[posted[r][i]].covered    = 1'b1;
         descs[posted[r][i]].abort_edge = -1;
       end
     end
+  endfunction
+
+  task automatic start_abort(int r);
+    prepare_abort(r);
     wr(ring_reg(r, RING_CTRL), ring_ctrl_shadow[r] | 32'h100);
   endtask
 
@@ -2120,6 +2380,7 @@ module tb_regs;
       rd(ring_reg(r, RING_STAT), data);
     end while (data[1] && cyc - start < limit);
     if (data[1]) fail($sformatf("ring %0d abort never ended", r));
+    abort_over[r] = 1'b1;
     check_eq($sformatf("ring %0d RING_STAT after its abort", r), 64'(data), 5);
     foreach (posted[r][i]) begin
       if (descs[posted[r][i]].covered) begin
@@ -2434,8 +2695,13 @@ module tb_regs;
     drain(20000);
   endtask
 
+  function automatic bit abort_floor_met();
+    return aborts_done >= 20 && aborted_records >= 100 && aborted_with_cookie >= 10;
+  endfunction
+
+  // runs at least the given steps and then until the floor is met
   task automatic test_abort_random(int unsigned steps);
-    for (int unsigned s = 0; s < steps; s++) begin
+    for (int unsigned s = 0; s < steps || !abort_floor_met(); s++) begin
       int r;
       int n;
       r = $urandom_range(3);
@@ -2477,6 +2743,138 @@ module tb_regs;
     drain(200000);
   endtask
 
+  // ===========================================================================
+  // Stop in each cycle of a descriptor fetch
+  // ===========================================================================
+
+  // Ring 1 holds two PBCH descriptors in its slots with the first job held.
+  // Letting the job go in cycle X frees a slot, whose fetch is decided in
+  // cycle G = X + 1 and shown on the port from G + 1. The stop write, kind 0
+  // an ABORT, 1 a RING_CTRL.EN clear and 2 a CTRL.EN clear, reaches the
+  // register file in cycle K = G + step.
+  task automatic stop_trial(int kind, int offset, output int step);
+    int unsigned t0;
+    int unsigned f0;
+    int unsigned cons0;
+    logic [31:0] addr;
+    logic [31:0] data;
+
+    drain(20000);
+    cons0 = posted_total[1];
+    f0 = fetch_count[1];
+    pbch_hold = 1'b1;
+    for (int i = 0; i < 4; i++) post_pbch(864, 100 + i, 8, 32'h3000 + 32'(16 * i));
+    doorbell(1);
+    while (fetch_count[1] < f0 + 2) @(posedge clk);
+    idle_cycles(desc_lat_max + 30);
+    if (!pbch_valid) fail("stop test: the first PBCH job is not offered");
+
+    case (kind)
+      0: begin
+        addr = ring_reg(1, RING_CTRL);
+        data = ring_ctrl_shadow[1] | 32'h100;
+        prepare_abort(1);
+      end
+      1: begin
+        ring_ctrl_shadow[1] = ring_ctrl_shadow[1] & ~32'h1;
+        addr = ring_reg(1, RING_CTRL);
+        data = ring_ctrl_shadow[1];
+      end
+      default: begin
+        addr = CTRL;
+        data = 0;
+      end
+    endcase
+
+    t0 = cyc + 12;
+    fork
+      begin
+        while (cyc != t0) @(negedge clk);
+        pbch_hold = 1'b0;
+      end
+      write_at(addr, data, t0 + offset);
+    join
+    step = int'(stop_accept) - int'(t0) - 1;
+
+    if (kind == 0) begin
+      wait_abort_done(1);
+      restart_ring(1);
+    end else begin
+      idle_cycles(desc_lat_max + 40);
+      // the reads that reached the bus were taken, the others are read again
+      rd_check(ring_reg(1, RING_CONS), (cons0 + fetch_count[1] - f0) & 32'hFFFF);
+      if (kind == 1) begin
+        ring_ctrl_shadow[1] = ring_ctrl_shadow[1] | 32'h1;
+        wr(ring_reg(1, RING_CTRL), ring_ctrl_shadow[1]);
+      end else begin
+        wr(CTRL, 1);
+      end
+    end
+    drain(20000);
+  endtask
+
+  task automatic test_stop_sweep();
+    // port hold, wait behind other clients, AR stall
+    int cfgs[][3] = '{'{0, 0, 0}, '{1, 0, 0}, '{3, 0, 0}, '{0, 2, 0}, '{0, 0, 2}, '{3, 2, 3}};
+    int unsigned seen[3][4];
+    int unsigned base[4];
+    int unsigned b_ready_was;
+
+    b_ready_was    = b_ready_pct;
+    b_ready_pct    = 100;
+    pbch_ready_pct = 100;
+    desc_lat_min   = 6;
+    desc_lat_max   = 6;
+    desc_gaps      = 1'b0;
+    for (int kind = 0; kind < 3; kind++) begin
+      base = '{cancel_port, cancel_pend, cancel_plan, cancel_raised};
+      foreach (cfgs[c]) begin
+        int span;
+        bit placed[int];
+        port_hold_fix = cfgs[c][0];
+        desc_wait_fix = cfgs[c][1];
+        ar_stall_fix = cfgs[c][2];
+        span = cfgs[c][0] + cfgs[c][1] + cfgs[c][2] + 6;
+        for (int offset = -1; offset <= span + 3; offset++) begin
+          int step;
+          stop_trial(kind, offset, step);
+          placed[step] = 1'b1;
+        end
+        for (int step = -1; step <= span; step++) begin
+          if (!placed.exists(step)) begin
+            fail($sformatf(
+                 "stop kind %0d, timing %0d/%0d/%0d: step %0d never placed",
+                 kind,
+                 cfgs[c][0],
+                 cfgs[c][1],
+                 cfgs[c][2],
+                 step
+                 ));
+          end
+        end
+      end
+      seen[kind] = '{
+          cancel_port - base[0],
+          cancel_pend - base[1],
+          cancel_plan - base[2],
+          cancel_raised - base[3]
+      };
+      $display("stop kind %0d: dropped %0d on the port, %0d waiting, %0d at issue; %0d AR stalled",
+               kind, seen[kind][0], seen[kind][1], seen[kind][2], seen[kind][3]);
+      for (int k = 0; k < 4; k++) begin
+        if (seen[kind][k] == 0) fail($sformatf("stop kind %0d never met fetch case %0d", kind, k));
+      end
+    end
+    port_hold_fix  = -1;
+    desc_wait_fix  = -1;
+    ar_stall_fix   = -1;
+    desc_lat_min   = 2;
+    desc_lat_max   = 20;
+    desc_gaps      = 1'b1;
+    pbch_ready_pct = 70;
+    b_ready_pct    = b_ready_was;
+  endtask
+
   // reset with traffic and a held read, then an access in the first cycle
   task automatic test_reset_in_traffic();
     for (int r = 0; r < 4; r++) begin
@@ -2502,11 +2900,13 @@ module tb_regs;
   // ===========================================================================
 
   initial begin
-    rst_ni   = 1'b0;
+    // a falling edge at the start, so the asynchronous reset path is used
+    rst_ni   = 1'b1;
     lite_req = '0;
     errors   = 0;
     cyc      = 0;
     clear_scoreboard();
+    #1 rst_ni = 1'b0;
     idle_cycles(5);
     rst_ni <= 1'b1;
 
@@ -2571,6 +2971,11 @@ module tb_regs;
     test_abort_late_results();
     $display("[%0d] random traffic with aborts", cyc);
     test_abort_random(600);
+    $display("aborts %0d, aborted records %0d (%0d with cookie)", aborts_done, aborted_records,
+             aborted_with_cookie);
+    if (!abort_floor_met()) fail("too few aborts to mean anything");
+    $display("[%0d] stop in each cycle of a descriptor fetch", cyc);
+    test_stop_sweep();
     $display("[%0d] random traffic", cyc);
     test_random(400, 0);
     $display("[%0d] random traffic with errors", cyc);
@@ -2588,9 +2993,9 @@ module tb_regs;
     if (records_checked < 1000 || desc_err_total < 3 || cpl_err_seen < 3) begin
       fail("too little traffic to mean anything");
     end
-    if (aborts_done < 20 || aborted_records < 100 || aborted_with_cookie < 10) begin
-      fail("too few aborts to mean anything");
-    end
+    $display(
+        "descriptor reads: %0d on the bus, %0d bound checks, cancelled %0d on the port, %0d waiting, %0d at issue",
+        ar_raised_total, bound_checks, cancel_port, cancel_pend, cancel_plan);
 
     if (errors == 0) begin
       $display("PASS");

@@ -31,7 +31,7 @@ formal: formal-proofs formal-sim
 	@echo "formal: every proof task passed or is a known issue, and every simulation run passed"
 
 formal-tools:
-	@for tool in $(SBY) yosys yices-smt2 yosys-abc; do \
+	@for tool in $(SBY) yosys yices-smt2 bitwuzla yosys-abc; do \
 	  command -v $$tool > /dev/null || { echo "formal: $$tool not found"; exit 1; }; \
 	done
 
@@ -101,13 +101,25 @@ $(FORMAL_DIR)/%.result: FORCE | formal-tools
 # =============================================================================
 
 # The same properties run as concurrent assertions in the unit testbenches of
-# the modules that hold them, on the event-driven simulator.
-FORMAL_SIM_RESULTS := $(addprefix $(BUILD_DIR)/sim/,$(addsuffix .result,$(FORMAL_SIM_TESTS)))
+# the modules that hold them, on the event-driven simulator. The assertions
+# that need a record of the traffic are bound into the module from
+# dv/formal/shm_fv_bind_<unit>.sv, which is compiled after the testbench.
+FORMAL_SIM_RESULTS := $(addprefix $(FORMAL_DIR)/sim/,$(addsuffix .result,$(FORMAL_SIM_TESTS)))
 
 formal-sim: $(FORMAL_SIM_RESULTS)
 	@failed=0; \
 	for test in $(FORMAL_SIM_TESTS); do \
-	  grep -qx PASS $(BUILD_DIR)/sim/$$test.result || { \
-	    echo "formal: simulation $$test: $$(cat $(BUILD_DIR)/sim/$$test.result)"; failed=$$((failed + 1)); }; \
+	  grep -qx PASS $(FORMAL_DIR)/sim/$$test.result || { \
+	    echo "formal: simulation $$test: $$(cat $(FORMAL_DIR)/sim/$$test.result)"; failed=$$((failed + 1)); }; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "formal: $$failed simulation run(s) failed"; exit 1; fi
+
+$(FORMAL_DIR)/sim/%.result: FORCE
+	@mkdir -p $(@D)
+	@unit=$(firstword $(subst -b, ,$*)); build=$(lastword $(subst -b, ,$*)); \
+	list=$(@D)/$*.f; bind=dv/formal/shm_fv_bind_$$unit.sv; \
+	{ cat dv/unit/$$unit/tb.f; if [ -f $$bind ]; then echo $$bind; fi; } > $$list; \
+	if $(call sim_run,tb_$$unit,$$list,$$build,$(SEED),$(@D)/$*.log) \
+	   && grep -qx 'PASS' $(@D)/$*.log && ! grep -q '^FAIL' $(@D)/$*.log; then \
+	  result=PASS; else result="FAIL (see $(@D)/$*.log)"; fi; \
+	echo "$$result" > $@; echo "formal: simulation $* $$result"

@@ -4,22 +4,20 @@ maint
 cover
 
 [options]
-job: mode bmc
-job: depth 44
-maint: mode bmc
-maint: depth 44
+job: mode prove
+job: depth 8
+maint: mode prove
+maint: depth 8
 cover: mode cover
 cover: depth 30
 
 [engines]
-job: abc bmc3
-maint: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
-job: read_slang -D SYNTHESIS -f sources.f --top shm_fv_ring -G RING=1 -G PROGRESS=1 -G BOUND=36
-maint: read_slang -D SYNTHESIS -f sources.f --top shm_fv_ring -G RING=3 -G PROGRESS=1 -G BOUND=36
-cover: read_slang -D SYNTHESIS -f sources.f --top shm_fv_ring -G RING=1 -G PROGRESS=1 -G BOUND=36
+job: read_slang -D SYNTHESIS -f sources.f --top shm_fv_ring -G RING=1 -G PROGRESS=1 -G BOUND=60
+maint: read_slang -D SYNTHESIS -f sources.f --top shm_fv_ring -G RING=3 -G PROGRESS=1 -G BOUND=60
+cover: read_slang -D SYNTHESIS -f sources.f --top shm_fv_ring -G RING=1 -G PROGRESS=1 -G BOUND=60
 prep -top shm_fv_ring
 
 [files]

@@ -10,7 +10,7 @@ module shm_fv_ring
     // with the latencies of the progress section, the oldest fetched
     // descriptor must close within BOUND cycles
     parameter bit          PROGRESS = 1'b0,
-    parameter int unsigned BOUND    = 36
+    parameter int unsigned BOUND    = 60
 ) (
     input logic                          clk,
     input logic                          rst_ni,
@@ -23,6 +23,9 @@ module shm_fv_ring
     input logic                          busy_extra_i,
     // descriptor reads
     input logic                          fetch_grant_i,
+    input logic                          cancel_i,
+    input logic                          issued_i,
+    input logic                          issued_slot_i,
     input logic                          beat_valid_i,
     input logic                          beat_slot_i,
     input shm_dma_rd_rsp_t               beat_i,
@@ -80,6 +83,9 @@ module shm_fv_ring
       .fetch_addr_o  (fetch_addr),
       .fetch_slot_o  (fetch_slot),
       .fetch_grant_i (fetch_grant_i),
+      .cancel_i      (cancel_i),
+      .issued_i      (issued_i),
+      .issued_slot_i (issued_slot_i),
       .beat_valid_i  (beat_valid_i),
       .beat_slot_i   (beat_slot_i),
       .beat_i        (beat_i),
@@ -108,25 +114,41 @@ module shm_fv_ring
 
   always_ff @(posedge clk) first_q <= 1'b0;
 
-  // Descriptor reads: a grant only answers a request, and each read returns
-  // four beats to its own open slot. Reads of the two slots may interleave,
-  // which is more than the single-ID read path does.
+  // Descriptor reads: a grant only answers a request. The DMA issues the
+  // reads in grant order, never in the cycle of a cancel, and a cancel drops
+  // every read that it has not issued. An issued read returns four beats to
+  // its own slot. Reads of the two slots may interleave, which is more than
+  // the single-ID read path does.
   logic [1:0]      open_q;
+  logic [1:0]      sent_q;
   logic [1:0][1:0] beats_q;
+  logic            older_q;
+  logic [1:0]      open_next;
+
+  always_comb begin
+    open_next = open_q;
+    if (beat_valid_i && beat_i.last) open_next[beat_slot_i] = 1'b0;
+    if (cancel_i) open_next = open_next & sent_q;
+    if (fetch_grant_i) open_next[fetch_slot] = 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q  <= '0;
+      sent_q  <= '0;
       beats_q <= '0;
+      older_q <= 1'b0;
     end else begin
+      open_q <= open_next;
+      if (open_next == 2'b01) older_q <= 1'b0;
+      else if (open_next == 2'b10) older_q <= 1'b1;
+      else if (fetch_grant_i) older_q <= !fetch_slot;
       if (fetch_grant_i) begin
-        open_q[fetch_slot]  <= 1'b1;
+        sent_q[fetch_slot]  <= 1'b0;
         beats_q[fetch_slot] <= '0;
       end
-      if (beat_valid_i) begin
-        beats_q[beat_slot_i] <= beats_q[beat_slot_i] + 2'd1;
-        if (beat_i.last) open_q[beat_slot_i] <= 1'b0;
-      end
+      if (issued_i) sent_q[issued_slot_i] <= 1'b1;
+      if (beat_valid_i) beats_q[beat_slot_i] <= beats_q[beat_slot_i] + 2'd1;
     end
   end
 
@@ -159,7 +181,14 @@ module shm_fv_ring
   always_comb begin
     if (first_q) assume (!rst_ni);
     if (fetch_grant_i) assume (fetch_valid);
-    if (beat_valid_i) assume (open_q[beat_slot_i] && beat_i.last == (beats_q[beat_slot_i] == 2'd3));
+    if (issued_i) begin
+      assume (open_q[issued_slot_i] && !sent_q[issued_slot_i] && !cancel_i);
+      assume (issued_slot_i == older_q || !open_q[older_q] || sent_q[older_q]);
+    end
+    if (beat_valid_i) begin
+      assume (open_q[beat_slot_i] && sent_q[beat_slot_i]);
+      assume (beat_i.last == (beats_q[beat_slot_i] == 2'd3));
+    end
     if (result_valid_i) begin
       assume (pending_q[result_i.job.entry]);
       assume (result_i.job.ring == SHM_RING_W'(RING));
@@ -171,67 +200,168 @@ module shm_fv_ring
   // Progress
   // ===========================================================================
 
-  // Latencies of the environment for the progress check: a grant within one
-  // cycle of a request, beats in grant order with at most one idle cycle
-  // between them, a job taken within one cycle, a result at least every
-  // third cycle while a job is held, a record taken within one cycle, and
-  // busy_i low from the third cycle of an abort. The other rings are idle
-  // and complete, so that every FENCE is met.
-  logic [2:0] grant_wait_q;
-  logic [2:0] beat_wait_q;
-  logic [2:0] job_wait_q;
-  logic [2:0] result_wait_q;
-  logic [2:0] pop_wait_q;
-  logic [2:0] abort_wait_q;
-  logic [7:0] age_q;
-  logic       oldest_q;
+  // Latencies of the environment for the progress check. Each wait counter
+  // counts the cycles in which the environment owes an answer, and once it
+  // reaches its limit the answer must come.
+  localparam logic [2:0] GrantWait = 3'd1;
+  localparam logic [2:0] IssueWait = 3'd1;
+  localparam logic [2:0] BeatWait = 3'd1;
+  localparam logic [2:0] JobWait = 3'd1;
+  localparam logic [2:0] ResultWait = 3'd2;
+  localparam logic [2:0] PopWait = 3'd1;
+  localparam logic [2:0] QuietWait = 3'd2;
+
+  logic [2:0]       grant_wait_q;
+  logic [2:0]       issue_wait_q;
+  logic [2:0]       beat_wait_q;
+  logic [2:0]       job_wait_q;
+  logic [2:0]       result_wait_q;
+  logic [2:0]       pop_wait_q;
+  logic [2:0]       abort_wait_q;
+  logic [7:0]       wait_q;
   logic [2:0][15:0] fence_prod_q;
+  logic             unsent;
+  logic             unanswered;
+
+  assign unsent     = |(open_q & ~sent_q);
+  assign unanswered = |(open_q & sent_q);
 
   always_ff @(posedge clk) fence_prod_q <= fence_prod_i;
-
-  // descriptor reads share one AXI ID, so they return in the order granted
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      oldest_q <= 1'b0;
-    end else if (beat_valid_i && beat_i.last) begin
-      oldest_q <= !beat_slot_i;
-    end else if (fetch_grant_i && open_q == '0) begin
-      oldest_q <= fetch_slot;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_wait_q  <= '0;
+      issue_wait_q  <= '0;
       beat_wait_q   <= '0;
       job_wait_q    <= '0;
       result_wait_q <= '0;
       pop_wait_q    <= '0;
       abort_wait_q  <= '0;
-      age_q         <= '0;
+      wait_q        <= '0;
     end else begin
       grant_wait_q  <= (fetch_valid && !fetch_grant_i) ? grant_wait_q + 3'd1 : '0;
-      beat_wait_q   <= ((|open_q) && !beat_valid_i) ? beat_wait_q + 3'd1 : '0;
+      issue_wait_q  <= (unsent && !issued_i && !cancel_i) ? issue_wait_q + 3'd1 : '0;
+      beat_wait_q   <= (unanswered && !beat_valid_i) ? beat_wait_q + 3'd1 : '0;
       job_wait_q    <= (job_valid && !job_ready_i) ? job_wait_q + 3'd1 : '0;
       result_wait_q <= ((|pending_q) && !result_valid_i) ? result_wait_q + 3'd1 : '0;
       pop_wait_q    <= (head_valid && !head_pop_i) ? pop_wait_q + 3'd1 : '0;
       abort_wait_q  <= !abort ? '0 : (abort_wait_q == 3'd7) ? abort_wait_q : abort_wait_q + 3'd1;
-      age_q         <= (u_ring.head_q != u_ring.tail_q && !head_pop_i) ? age_q + 8'd1 : '0;
+      // the oldest descriptor in the tracker, from the cycle it became the
+      // oldest until its record is taken
+      wait_q        <= (u_ring.head_q != u_ring.tail_q && !head_pop_i) ? wait_q + 8'd1 : '0;
     end
   end
 
   always_comb begin
     if (PROGRESS) begin
-      if (grant_wait_q >= 3'd1 && fetch_valid) assume (fetch_grant_i);
-      if (beat_wait_q >= 3'd1 && (|open_q)) assume (beat_valid_i);
-      if (beat_valid_i) assume (beat_slot_i == oldest_q);
-      if (job_wait_q >= 3'd1 && job_valid) assume (job_ready_i);
-      if (result_wait_q >= 3'd2 && (|pending_q)) assume (result_valid_i);
-      if (pop_wait_q >= 3'd1 && head_valid) assume (head_pop_i);
-      if (abort_wait_q >= 3'd2) assume (!busy_extra_i);
+      if (grant_wait_q >= GrantWait && fetch_valid) assume (fetch_grant_i);
+      if (issue_wait_q >= IssueWait && unsent) assume (issued_i || cancel_i);
+      if (beat_wait_q >= BeatWait && unanswered) assume (beat_valid_i);
+      // descriptor reads share one AXI ID, so they return in the order issued
+      if (beat_valid_i) assume (beat_slot_i == older_q);
+      if (job_wait_q >= JobWait && job_valid) assume (job_ready_i);
+      if (result_wait_q >= ResultWait && (|pending_q)) assume (result_valid_i);
+      if (pop_wait_q >= PopWait && head_valid) assume (head_pop_i);
+      if (abort_wait_q >= QuietWait) assume (!busy_extra_i);
+      // the other rings are idle and complete, so that every FENCE is met
       assume (fence_done_i == fence_prod_i);
       if (!first_q) assume (fence_prod_i == fence_prod_q);
-      if (rst_ni && !first_q) oldest_closes : assert (age_q < 8'(BOUND));
+      if (rst_ni && !first_q) oldest_closes : assert (wait_q < 8'(BOUND));
+    end
+  end
+
+  // ===========================================================================
+  // Remaining time of the oldest descriptor
+  // ===========================================================================
+
+  // An upper limit on the cycles that the oldest descriptor still needs,
+  // which falls by one at least in every cycle until its record is taken.
+  // Reads count their unissued reads and missing beats in order, a job held
+  // by a unit waits for one result per unfinished tracker entry, and an
+  // abort waits for busy_i to stay low and the ring's reads to return. An
+  // abort may still start while the descriptor is on its normal path, so
+  // that path adds the longest abort wait.
+  localparam logic [7:0] AbortMax = 8'd22;
+  localparam logic [7:0] HeldMax = 8'(Entries * (32'(ResultWait) + 1) + 1);
+
+  logic [7:0] remain;
+  logic [7:0] abort_left;
+
+  function automatic logic [7:0] read_left(logic [1:0] slots);
+    logic [1:0] unsent_slots;
+    logic [7:0] left;
+    unsent_slots = slots & open_q & ~sent_q;
+    left = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (unsent_slots[k]) left = left + 8'(IssueWait) + 8'd1;
+      if (slots[k] && open_q[k]) left = left + (8'd4 - 8'(beats_q[k])) * (8'(BeatWait) + 8'd1);
+    end
+    if (unsent_slots != '0) left = left - 8'(issue_wait_q);
+    if ((slots & open_q & sent_q) != '0) left = left - 8'(beat_wait_q);
+    return left;
+  endfunction
+
+  always_comb begin
+    logic [SHM_RJOB_W-1:0] head;
+    logic [1:0]            held_by;
+    logic                  older;
+    logic [7:0]            done_count;
+    logic [7:0]            pending_count;
+    logic [7:0]            busy_left;
+    logic [7:0]            quiet_left;
+    logic [7:0]            reads_left;
+
+    head  = u_ring.head_q[SHM_RJOB_W-1:0];
+    older = u_ring.slot_rd_q;
+    for (int k = 0; k < 2; k++) begin
+      held_by[k] = u_ring.slot_busy_q[k] && !u_ring.slot_discard_q[k]
+          && u_ring.slot_ptr_q[k][SHM_RJOB_W-1:0] == head;
+    end
+    done_count    = '0;
+    pending_count = '0;
+    for (int e = 0; e < Entries; e++) begin
+      done_count    = done_count + 8'(u_ring.in_range[e] && u_ring.ent_done_q[e]);
+      pending_count = pending_count + 8'(pending_q[e]);
+    end
+
+    // abort: busy_i low for good, then four quiet cycles, and every read back
+    busy_left = (pending_count == '0) ? '0 : pending_count * (8'(ResultWait) + 8'd1) - 8'(result_wait_q);
+    if (abort_wait_q < QuietWait && busy_left < 8'(QuietWait - abort_wait_q)) begin
+      busy_left = 8'(QuietWait - abort_wait_q);
+    end
+    quiet_left = (busy_left == '0 && !busy) ? 8'd4 - 8'(u_ring.quiet_q) : busy_left + 8'd4;
+    reads_left = read_left(2'b11);
+    abort_left = ((quiet_left > reads_left) ? quiet_left : reads_left) + 8'd2;
+
+    if (u_ring.head_q == u_ring.tail_q) begin
+      remain = '0;
+    end else if (u_ring.ent_done_q[head]) begin
+      remain = 8'(PopWait) - 8'(pop_wait_q);
+    end else if (aborting) begin
+      remain = abort_left;
+    end else if (u_ring.ent_fence_q[head]) begin
+      remain = 8'd2 + AbortMax;
+    end else if (u_ring.ent_wait_q[head]) begin
+      remain = (8'(Entries) - done_count) * (8'(ResultWait) + 8'd1) - 8'(result_wait_q) + 8'd1 + AbortMax;
+    end else if (held_by[older]) begin
+      if (!u_ring.slot_done_q[older]) remain = read_left(2'b01 << older) + 8'(JobWait) + 8'd1;
+      else if (job_valid) remain = 8'(JobWait) - 8'(job_wait_q) + 8'd1;
+      else remain = 8'(JobWait) + 8'd1;
+      remain = remain + HeldMax + AbortMax;
+    end else begin
+      remain = read_left(2'b11) + 8'd1 + 8'(JobWait) + 8'd1 + HeldMax + AbortMax;
+    end
+  end
+
+  always_comb begin
+    if (PROGRESS && rst_ni && !first_q) begin
+      assert (issue_wait_q <= IssueWait && beat_wait_q <= BeatWait && job_wait_q <= JobWait);
+      assert (result_wait_q <= ResultWait && pop_wait_q <= PopWait && grant_wait_q <= GrantWait);
+      assert (u_ring.quiet_q <= 3'd4);
+      if (u_ring.head_q != u_ring.tail_q) begin
+        if (!u_ring.ent_done_q[u_ring.head_q[SHM_RJOB_W-1:0]] && aborting) assert (abort);
+        wait_limit : assert (9'(wait_q) + 9'(remain) < 9'(BOUND));
+      end
     end
   end
 
@@ -256,6 +386,18 @@ module shm_fv_ring
       ring_read_ahead : assert (16'(cons - next_q) <= 16'(Entries));
       if (PROGRESS) cover (head_pop_i && aborting && next_q == 16'd2);
     end
+  end
+
+  // a record taken after a cancel dropped a read that was not yet issued
+  logic rolled_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) rolled_q <= 1'b0;
+    else if (cancel_i && unsent) rolled_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (rst_ni && !first_q) cover (head_pop_i && rolled_q && next_q == 16'd1);
   end
 
   // an aborted descriptor leaves through the completion ring, and a FENCE closes
@@ -290,6 +432,16 @@ module shm_fv_ring
           assert (u_ring.in_range[e] && !u_ring.ent_done_q[e] && !u_ring.ent_fence_q[e]);
           assert (RING != SHM_RING_MAINT);
         end
+        if (RING != SHM_RING_MAINT) assert (!u_ring.ent_fence_q[e]);
+        if (PROGRESS && u_ring.in_range[e]) assert (u_ring.ent_fence_prod_q[e] == fence_prod_i);
+        // every open entry is being read, held by a unit, a FENCE, or done
+        if (u_ring.in_range[e]) begin
+          assert (u_ring.ent_done_q[e] || u_ring.ent_wait_q[e] || u_ring.ent_fence_q[e]
+              || (u_ring.slot_busy_q[0] && !u_ring.slot_discard_q[0]
+                  && u_ring.slot_ptr_q[0][SHM_RJOB_W-1:0] == SHM_RJOB_W'(e))
+              || (u_ring.slot_busy_q[1] && !u_ring.slot_discard_q[1]
+                  && u_ring.slot_ptr_q[1][SHM_RJOB_W-1:0] == SHM_RJOB_W'(e)));
+        end
         if (SHM_RJOB_W'(SHM_RJOB_W'(e) - u_ring.head_q[SHM_RJOB_W-1:0]) < used) begin
           assert (u_ring.ent_idx_q[e]
               == 16'(next_q + 16'(SHM_RJOB_W'(SHM_RJOB_W'(e) - u_ring.head_q[SHM_RJOB_W-1:0]))));
@@ -297,7 +449,8 @@ module shm_fv_ring
       end
       for (int k = 0; k < 2; k++) begin
         assert (open_q[k] == (u_ring.slot_busy_q[k] && !u_ring.slot_done_q[k]));
-        if (open_q[k]) assert (beats_q[k] == u_ring.slot_beat_q[k]);
+        if (open_q[k]) assert (beats_q[k] == u_ring.slot_beat_q[k] && sent_q[k] == u_ring.slot_sent_q[k]);
+        if (u_ring.slot_busy_q[k] && u_ring.slot_done_q[k]) assert (u_ring.slot_sent_q[k]);
         if (u_ring.slot_busy_q[k] && !u_ring.slot_discard_q[k]) begin
           assert ((SHM_RJOB_W + 1)'(u_ring.slot_ptr_q[k] - u_ring.head_q) < used);
           assert (!u_ring.ent_done_q[u_ring.slot_ptr_q[k][SHM_RJOB_W-1:0]]);
@@ -320,7 +473,16 @@ module shm_fv_ring
       end else if (u_ring.slot_busy_q[u_ring.slot_rd_q] && !u_ring.slot_discard_q[u_ring.slot_rd_q]) begin
         assert ((SHM_RJOB_W + 1)'(u_ring.slot_ptr_q[u_ring.slot_rd_q] + 1'b1) == u_ring.tail_q);
       end
+      // reads are issued and answered in the order of their slots
+      if (open_q == 2'b11) assert (older_q == u_ring.slot_rd_q);
+      if (open_q == 2'b01) assert (!older_q);
+      if (open_q == 2'b10) assert (older_q);
+      if (u_ring.slot_busy_q == 2'b11 && u_ring.slot_sent_q[!u_ring.slot_rd_q]) begin
+        assert (u_ring.slot_sent_q[u_ring.slot_rd_q]);
+      end
       abort_within_aborting : assert (!abort || aborting);
+      // the tracker is closed at once when the abort stops waiting
+      if (u_ring.flushing) assert (u_ring.slot_busy_q == '0 && (u_ring.in_range & ~u_ring.ent_done_q) == '0);
       if (u_ring.slot_busy_q == 2'b11 && u_ring.slot_discard_q == 2'b00) begin
         slots_in_order : assert ((SHM_RJOB_W + 1)'(u_ring.slot_ptr_q[u_ring.slot_rd_q] + 1'b1)
             == u_ring.slot_ptr_q[!u_ring.slot_rd_q]);

@@ -28,6 +28,7 @@ module shm_fv_window
     input logic                             unhold_valid_i,
     input logic            [ SHM_WIN_W-1:0] unhold_tag_i,
     input logic            [           1:0] res_valid_i,
+    input logic            [           1:0] res_aborted_i,
     input logic            [ SHM_WIN_W-1:0] res_tag_i   [2],
     input shm_dec_status_e                  res_status_i[2],
     input shm_set_desc_t                    desc_i      [2],
@@ -97,10 +98,19 @@ module shm_fv_window
   for (genvar e = 0; e < NE; e++) begin : g_engine
     assign res_valid[e] = res_valid_i[e];
     always_comb begin
-      res[e]        = '0;
-      res[e].tag    = res_tag_i[e];
-      res[e].status = res_status_i[e];
+      res[e]         = '0;
+      res[e].tag     = res_tag_i[e];
+      res[e].aborted = res_aborted_i[e];
+      res[e].status  = res_status_i[e];
     end
+  end
+
+  // a result marked aborted belongs to a job that the engine already gave
+  // back, and the window must ignore it
+  logic [NE-1:0] res_taken;
+
+  for (genvar e = 0; e < NE; e++) begin : g_taken
+    assign res_taken[e] = res_valid[e] && res_ready[e] && !res_aborted_i[e];
   end
 
   shm_search_window #(
@@ -173,11 +183,12 @@ module shm_fv_window
   always_ff @(posedge clk) first_q <= 1'b0;
 
   // The expander allocates only into room, launches and flushes each entry
-  // once before it is done, and starts a set in a context only when none
-  // of that context's entries is left. An engine answers only a launched
-  // job that it was not asked to drop, and two engines never hold one tag.
-  // A set is marked failed when its LLR error retires, as the search unit
-  // does.
+  // once before it is done, in any order and never while its ring aborts,
+  // and starts a set in a context only when none of that context's entries
+  // is left. An engine answers only a launched job that it was not asked to
+  // drop, and two engines never hold one tag. A result marked aborted may
+  // come at any time with any tag. A set is marked failed when its LLR
+  // error retires, as the search unit does.
   logic [Depth-1:0] asked_q;
   logic             retire;
 
@@ -189,7 +200,7 @@ module shm_fv_window
       failed_q <= '0;
     end else begin
       for (int e = 0; e < NE; e++) begin
-        if (res_valid[e] && res_ready[e]) asked_q[res_tag_i[e]] <= 1'b0;
+        if (res_taken[e]) asked_q[res_tag_i[e]] <= 1'b0;
       end
       if (unhold_valid_i) asked_q[unhold_tag_i] <= 1'b0;
       if (launch_valid_i) asked_q[launch_tag_i] <= 1'b1;
@@ -209,15 +220,22 @@ module shm_fv_window
       assume (u_win.live_q[flush_tag_i] && !u_win.launched_q[flush_tag_i]
               && !u_win.done_q[flush_tag_i] && 32'(flush_tag_i) < Depth);
     end
+    if (launch_valid_i) begin
+      assume (!abort_i[u_win.pbch_q[launch_tag_i] ? SHM_RING_PBCH : SHM_RING_SEARCH]);
+    end
+    if (flush_valid_i) begin
+      assume (!abort_i[u_win.pbch_q[flush_tag_i] ? SHM_RING_PBCH : SHM_RING_SEARCH]);
+    end
     if (launch_valid_i && flush_valid_i) assume (launch_tag_i != flush_tag_i);
     if (unhold_valid_i) assume (u_win.held_q[unhold_tag_i] && 32'(unhold_tag_i) < Depth);
     for (int e = 0; e < NE; e++) begin
-      if (res_valid_i[e]) assume (asked_q[res_tag_i[e]] && 32'(res_tag_i[e]) < Depth);
+      if (res_valid_i[e]) assume (32'(res_tag_i[e]) < Depth);
+      if (res_valid_i[e] && !res_aborted_i[e]) assume (asked_q[res_tag_i[e]]);
     end
-    if (res_valid_i == 2'b11) assume (res_tag_i[0] != res_tag_i[1]);
+    if (res_valid_i == 2'b11 && res_aborted_i == 2'b00) assume (res_tag_i[0] != res_tag_i[1]);
     if (unhold_valid_i) begin
       for (int e = 0; e < NE; e++) begin
-        if (res_valid_i[e]) assume (res_tag_i[e] != unhold_tag_i);
+        if (res_valid_i[e] && !res_aborted_i[e]) assume (res_tag_i[e] != unhold_tag_i);
       end
     end
     if (start_valid_i) begin
@@ -256,8 +274,10 @@ module shm_fv_window
   assign head  = u_win.head_q;
   assign count = u_win.count_q;
 
+  // Both tasks need these as induction invariants, so they are checked in
+  // both.
   always_comb begin
-    if (rst_ni && !first_q && !OUTCOME) begin
+    if (rst_ni && !first_q) begin
       if (retire) begin
         retire_in_order : assert (seq_q[head] == retire_n_q);
         retire_live : assert (u_win.live_q[head]);
@@ -294,7 +314,7 @@ module shm_fv_window
       flushed_q  <= '0;
     end else begin
       for (int e = 0; e < NE; e++) begin
-        if (res_valid[e] && res_ready[e]) begin
+        if (res_taken[e]) begin
           answered_q[res_tag_i[e]] <= 1'b1;
           got_hit_q[res_tag_i[e]]  <= res_status_i[e] == SHM_DEC_HIT;
           got_err_q[res_tag_i[e]]  <= res_status_i[e] == SHM_DEC_LLR_ERR;
@@ -324,6 +344,76 @@ module shm_fv_window
         if (flushed_q[head]) assert (!answered_q[head] && !hit_valid && !fail_valid);
         if (!flushed_q[head]) assert (answered_q[head]);
       end
+    end
+  end
+
+  // ===========================================================================
+  // Invariants for the induction step
+  // ===========================================================================
+
+  // A launched tag waits for its engine. Once dropped it stays held until
+  // the engine answers or frees it, and until then it is not allocated
+  // again. The flags of a live entry that was not dropped follow what the
+  // harness saw.
+  always_comb begin
+    if (rst_ni && !first_q && OUTCOME) begin
+      for (int t = 0; t < Depth; t++) begin
+        assert (asked_q[t] == u_win.launched_q[t]);
+        if (u_win.held_q[t]) assert (u_win.launched_q[t] && u_win.drop_q[t]);
+        if (u_win.launched_q[t] && !u_win.drop_q[t]) begin
+          assert (u_win.live_q[t] && !u_win.done_q[t]);
+        end
+        if (u_win.launched_q[t] && u_win.drop_q[t]) assert (u_win.held_q[t]);
+        if (u_win.live_q[t] && u_win.drop_q[t]) assert (u_win.done_q[t]);
+        if (u_win.live_q[t] && !u_win.drop_q[t]) begin
+          assert (u_win.done_q[t] == (answered_q[t] || flushed_q[t]));
+          assert (!(answered_q[t] && flushed_q[t]));
+          if (got_hit_q[t] || got_err_q[t]) assert (answered_q[t]);
+          if (u_win.launched_q[t]) assert (!answered_q[t] && !flushed_q[t]);
+          assert (u_win.hit_q[t] == got_hit_q[t]);
+          assert (u_win.err_q[t] == got_err_q[t]);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Out-of-order cases
+  // ===========================================================================
+
+  // An entry overtook the head when it was launched while the head was
+  // neither launched nor done.
+  logic [Depth-1:0]     overtook_q;
+  logic [SHM_WIN_W-1:0] next;
+
+  assign next = (32'(head) == Depth - 1) ? '0 : head + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overtook_q <= '0;
+    end else begin
+      if (launch_valid_i) begin
+        overtook_q[launch_tag_i] <= launch_tag_i != head && !u_win.launched_q[head] && !u_win.done_q[head];
+      end
+      if (alloc_valid_i) overtook_q[alloc_tag] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !first_q && OUTCOME) begin
+      // a hit retires after a later entry that overtook it has its result
+      cover (hit_valid && u_win.live_q[next] && overtook_q[next] && answered_q[next]);
+      // a hit retires after a later entry of its set returned an LLR error
+      cover (hit_valid && u_win.live_q[next] && !u_win.pbch_q[next]
+             && u_win.ctx_q[next] == u_win.ctx_q[head] && got_err_q[next]);
+      // an aborted result is taken for a tag that a new job holds
+      cover (res_valid[0] && res_ready[0] && res_aborted_i[0] && u_win.live_q[res_tag_i[0]]
+             && u_win.launched_q[res_tag_i[0]] && !u_win.drop_q[res_tag_i[0]]);
+      // an LLR error retires after a later entry overtook it
+      cover (fail_valid && u_win.live_q[next] && overtook_q[next]);
+      // an LLR error retires with the next entry of its set flushed
+      cover (fail_valid && u_win.live_q[next] && !u_win.pbch_q[next]
+             && u_win.ctx_q[next] == u_win.ctx_q[head] && flushed_q[next]);
     end
   end
 

@@ -16,11 +16,17 @@ REGRESS_RESULTS := $(foreach seed,$(REGRESS_SEEDS), \
                        $(foreach test,$(REGRESS_HARNESS), \
                          $(REGRESS_DIR)/harness/$(build)/$(test)/seed$(seed).result)))
 
+# Sustained-rate tests on a few seeds besides seed 1, for the spread of the busy figure
+REGRESS_PERF         ?= perf_busy perf_busy_lat150
+REGRESS_PERF_SEEDS   ?= 2 3 4 5
+REGRESS_PERF_RESULTS := $(foreach seed,$(REGRESS_PERF_SEEDS), \
+                          $(foreach build,$(HARNESS_BUILDS), \
+                            $(foreach test,$(REGRESS_PERF), \
+                              $(REGRESS_DIR)/harness/$(build)/$(test)/seed$(seed).result)))
+
 # Seeds that failed here and run in make test on their own seed until they pass,
 # as unit/<unit>-b<build>/seed<N> or harness/<build>/<test>/seed<N>
-REGRESS_PINNED  := unit/regs-b1/seed4 unit/regs-b1/seed6 unit/regs-b1/seed9 unit/regs-b1/seed16 \
-                   unit/regs-b0/seed12 unit/regs-b0/seed13 \
-                   harness/large/enable_clear/seed11 harness/small/enable_clear/seed18 \
+REGRESS_PINNED  := harness/large/enable_clear/seed11 harness/small/enable_clear/seed18 \
                    $(foreach build,large small,$(foreach seed,3 5 11 14 16, \
                      harness/$(build)/uci_queue/seed$(seed)))
 REGRESS_PINNED_RESULTS := $(addprefix $(REGRESS_DIR)/,$(addsuffix .result,$(REGRESS_PINNED)))
@@ -100,8 +106,25 @@ define regress_summary
 	[ $$failed = 0 ]
 endef
 
-regress: $(REGRESS_RESULTS)
-	$(call regress_summary,$(REGRESS_RESULTS),regress on seeds $(firstword $(REGRESS_SEEDS)) to $(lastword $(REGRESS_SEEDS)))
+# Lowest engine busy figure of each busy test and build over its seeds and set orders
+define regress_busy
+for build in $(HARNESS_BUILDS); do for test in $(REGRESS_PERF); do \
+  logs=$$(ls $(foreach seed,$(REGRESS_PERF_SEEDS),$(REGRESS_DIR)/harness/$$build/$$test/seed$(seed).log) 2>/dev/null); \
+  awk -v test=$$test -v build=$$build ' \
+    /FIGURE engine busy fraction/ { \
+      for (i = 2; i <= NF; i++) if ($$i == "target") value = $$(i - 1) + 0; \
+      if (!count || value < lowest) { lowest = value; where = FILENAME; sub(/.*\//, "", where); sub(/\.log$$/, "", where) } \
+      count++ } \
+    END { if (count) printf "regress: lowest engine busy fraction, %s %s: %.1f%% (%s, %d figures)\n", \
+                            test, build, lowest, where, count; \
+          else printf "regress: no engine busy figure for %s %s\n", test, build }' $$logs /dev/null; \
+done; done
+endef
+
+# The busy figures follow the summary, whose exit status the target keeps.
+regress: $(REGRESS_RESULTS) $(REGRESS_PERF_RESULTS)
+	$(call regress_summary,$(REGRESS_RESULTS) $(REGRESS_PERF_RESULTS),regress on seeds $(firstword $(REGRESS_SEEDS)) to $(lastword $(REGRESS_SEEDS))); \
+	status=$$?; $(regress_busy); exit $$status
 
 pinned-seeds: $(REGRESS_PINNED_RESULTS)
 	$(call regress_summary,$(REGRESS_PINNED_RESULTS),fixed-seed runs from the regression)

@@ -20,7 +20,10 @@ run that covers it. Test names are those of doc/test_plan.rst. Ring abort,
 PBCH decoding and UCI encoding were reviewed again in the same way when they
 were designed, and findings 17 to 20 come from that review. Early exit was
 reviewed in the same way when a limit that grows with the bit index was
-proposed, and findings 21 to 26 come from that review.
+proposed, and findings 21 to 26 come from that review. The LLR prefetch ahead
+of slot allocation, largest-N dispatch and the handshake of aborted engine
+results were reviewed in the same way from the specification and the package,
+and findings 27 to 36 come from that review.
 
 2. Findings
 ===========
@@ -249,3 +252,96 @@ be wrong or a target missed, and Minor otherwise.
      - Minor
      - Every figure of section 6.6 names its make target and frame count.
      - None needed (wording)
+   * - 27
+     - Abort of the search ring in the cycle after a slot dispatch was half
+       taken. The engine and construction take the job, rate recovery holds
+       the bind off, and the abort then drops the job as unbound. Either the
+       slot never receives LLR rows and is lost until reset, or the bind goes
+       to the next unbound job, a PBCH job, whose LLRs land in a slot that is
+       dropped.
+     - Major
+     - The search unit raises a bind only in the cycle in which it commits
+       the job to a slot and only while rate recovery is ready, so the bind
+       is taken in that cycle and is never held into an abort. The engine
+       and construction requests follow from the committed job, and a slot
+       committed before the abort is killed after its fills, as before.
+     - ``rrec`` testbench (binds at every distance from an abort),
+       ``search`` testbench (aborts with prefetched and bound jobs),
+       ``abort_random``
+   * - 28
+     - Abort meeting a prefetch request. A job taken by rate recovery in the
+       first cycle of the abort could be dropped by one unit and kept by the
+       other, so the next bind would name the wrong LLRs.
+     - Major
+     - One drop rule for both units (section 5.7): a dispatched job of the
+       ring that has no slot in any cycle in which RING_STAT.ABORTING is set
+       is dropped, and no job of the ring is given a slot in such a cycle.
+       Both units skip dropped jobs when they match a bind.
+     - ``rrec`` testbench (abort in the cycle of a prefetch), ``search``
+       testbench, ``abort_search``
+   * - 29
+     - A bind in the same cycle as its own prefetch had no defined target.
+     - Minor
+     - Rate recovery binds the job taken in the same cycle when no older job
+       is unbound. The search unit binds only jobs taken in an earlier cycle.
+     - ``rrec`` testbench (request and bind in one cycle)
+   * - 30
+     - Abort meeting a result handshake. A result taken in the first abort
+       cycle with its aborted bit still clear would be counted, and a bit
+       that rose later would change a result while it was offered.
+     - Minor
+     - The aborted bit follows the ring's abort from its first cycle, a
+       taken aborted result is never counted, and the stream assertion lets
+       only that bit rise while a result waits.
+     - ``scl`` testbench (abort in the cycle of a result handshake and one
+       cycle before), ``ee_counters``
+   * - 31
+     - PBCH jobs kept out of a full reorder window by search expansion.
+     - Major
+     - None needed in the design, because a PBCH job already takes a free
+       window entry ahead of the expansion and at most four are open.
+       Section 5.6 now says so.
+     - ``pbch_mixed``, ``search`` testbench (PBCH beside a full pool)
+   * - 32
+     - A job bound behind a long decode. A slot frees when its engine starts
+       its other job, so the next job is bound at once, and when that job is
+       a full hit decode of about 1,200 cycles the bound job waits while the
+       other engine runs out of work near the end of the queue.
+     - Major
+     - None in this revision. Binding later would cost a slot preparation on
+       every early exit, and moving a bound job needs its LLRs again. The
+       idle split of the busy tests shows this tail as the main remaining
+       loss, and the miss is a known issue.
+     - ``perf_busy``, ``perf_busy_lat150`` (seed 1 in ``make test``, seeds
+       2 to 5 in ``make regress``)
+   * - 33
+     - Largest N first does not order jobs by decode length, because at P3 a
+       hit at N 128 outlasts a noise-only decode at N 512.
+     - Minor
+     - The rule is kept, because it still places every N 512 job ahead of
+       the smaller jobs expanded with it and only its tail effect depends on
+       the hits. The busy tests measure it with the split of idle causes.
+     - ``perf_busy``, ``perf_busy_lat150``, ``dispatch_order``
+   * - 34
+     - Hits waiting behind an undispatched window head would hang the set if
+       the window kept fewer hit payloads than entries.
+     - Major
+     - None needed in the design, because the window keeps a payload for each
+       of its 16 entries. Section 5.6 now says so.
+     - ``search`` testbench (out-of-order dispatch with hits),
+       ``dispatch_order``
+   * - 35
+     - The feed budget left out queueing at the shared construction unit and
+       the limit of eight read bursts, which allows four reads at E 432.
+     - Minor
+     - Section 5.6 gives both, and no longer claims that an engine never
+       waits.
+     - ``perf_busy``, ``perf_busy_lat150``
+   * - 36
+     - The descriptor AR bound of sections 3.2 and 5.7 cannot be met while
+       another client's AR is stalled on the bus, because the DMA issues
+       every request it has accepted.
+     - Minor
+     - See the fix of the descriptor fetch path in the DMA and the register
+       block (section 5.7).
+     - ``desc_read_after_write``, ``enable_clear``, ``regs`` testbench

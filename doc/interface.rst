@@ -224,7 +224,8 @@ CTRL.EN or RING_CTRL.EN cleared with a fetch    The fetch completes and its desc
 in flight                                       processed. A fetch is in flight when its AR was
                                                 raised in or before the cycle after the one in
                                                 which the write is accepted. No descriptor AR
-                                                of the ring is raised later.
+                                                of the ring, or of any ring for CTRL.EN, is
+                                                raised later.
 RING_CTRL.ABORT write while RING_STAT.ABORTING  The second abort is ignored. The other fields
 is set                                          of the write are taken.
 RING_STAT restart (STOPPED written 1) while     Ignored. The ring stops when the abort ends.
@@ -450,6 +451,14 @@ then increments RING_CONS. Up to two descriptors per ring are read ahead of
 their jobs starting. Among the rings with a descriptor to read, the highest
 PRIO is served first, and rings of equal PRIO are served round robin.
 
+RING_CONS counts a descriptor read when the block decides to read it, a few
+cycles before its AR is raised. When a write clears CTRL.EN or RING_CTRL.EN or
+aborts the ring, the reads of the ring whose AR has not been raised by the
+cycle after the one in which the write is accepted are cancelled, and
+RING_CONS steps back by their number, at most two, so a read of RING_CONS can
+see it fall. After an enable clear these descriptors are read once the ring is
+active again. After an abort they complete as never read (section 5.7).
+
 Every descriptor that is read becomes exactly one job. The jobs of one ring
 complete in ring order. The jobs of different rings complete in any order.
 
@@ -539,9 +548,13 @@ before OVERFLOW.
 -----------------------------
 
 Search-set jobs and PBCH jobs share one decode queue and one reorder window of
-16 jobs. A search-set job enters the queue when it is expanded (section 5.4). A
-PBCH descriptor becomes one decode job (section 6.7), which enters the queue
-beside the search-set jobs. Jobs retire in the order in which they entered the
+16 jobs. The window keeps the result of each of its entries, payload included,
+so no job waits for another to be dispatched. A search-set job enters the queue
+when it is expanded (section 5.4). Skipped and duplicate jobs are never
+decoded, so they take a window entry but never wait for dispatch. A PBCH
+descriptor becomes one decode job (section 6.7). It takes a free window entry
+ahead of the search-set expansion, and at most four PBCH jobs are open, so the
+PBCH ring is never held out by search sets and cannot starve them. Jobs retire in the order in which they entered the
 queue, whatever the order in which they are decoded. Hit records are written
 when their jobs retire, in expansion order (section 5.4). A PBCH result record
 is written when its job retires, and the completion follows its write
@@ -576,10 +589,12 @@ The dispatch order follows the rules below.
   offered together. The job of the ring with the higher RING_CTRL.PRIO goes
   first, and rings of equal priority alternate.
 
+A job is therefore never dispatched ahead of an earlier job of the same set
+whose N is at least as large, which can be seen at the ports in the order of
+the first LLR read of each job. Which jobs wait together depends on engine and
+bus timing, so the order of any other pair of LLR reads is free at the ports.
 Which engine decodes a job is free, and so is the split of ENG_JOBS and
-ENG_EARLY between the engines. How far dispatch runs ahead of expansion
-depends on engine and bus timing, so the order of the LLR reads is fixed only
-within the jobs waiting at one time. Dispatch order never changes a record.
+ENG_EARLY between the engines. Dispatch order never changes a record.
 
 When a search set has an LLR read error, jobs of the set that come before the
 failing job in expansion order are dispatched and decoded as usual, also when
@@ -587,20 +602,28 @@ the failing job was dispatched first, and their hits are written. Jobs that
 come after it and are not dispatched when its result reaches the search unit
 are never dispatched (section 6.6).
 
-The feed is sized so that an engine does not wait for a slot at the sustained
-rate. A slot that is freed when its decode ends has the whole decode of the
-engine's other slot to become ready. With the job's LLRs already in a buffer,
-it is ready max(T_c, N / 16 + 4) cycles after it is given, where T_c is the
-construction time (27 cycles at N 128, 51 at N 512), against a shortest
-noise-only decode at P3 of about 60 cycles at N 128. A buffer is held for
-L + ceil(E / 16) + N / 16 + 10 cycles at a read latency of L cycles, so B
-buffers give one job every (L + ceil(E / 16) + N / 16 + 10) / B cycles. At L of
-150 and the P3 mix (E of 108 to 432), that is one job every 35 to 44 cycles in
-the large build, against one every 65 cycles that two engines need when both
-decode noise-only N 128 candidates (about 130 cycles each). A third slot per
-engine would hold 7,168 bits of roles, interleaver and channel LLRs in each
-engine and would still need more buffers in rate recovery, while each added
-buffer holds 4,096 bits, so the buffers were chosen.
+The feed is sized against two bounds. A slot that is freed when its decode
+ends must become ready within the decode of the engine's other slot, which is
+a single decode and can be as short as about 60 cycles for a noise-only
+N 128 candidate at P3. With the job's LLRs already in a buffer, the slot is
+ready max(T_d, N / 16 + 4) cycles after it is given, where T_d is the decode
+construction time (27 cycles at N 128, 51 at N 512). Construction is shared,
+so a slot given while the other engine's construction runs waits for it too
+(up to about 102 cycles at N 512), and one given behind an encode construction
+waits up to 127 cycles more. Rate recovery, in turn, must keep up with the mean
+rate of both engines. A buffer is held for L + ceil(E / 16) + N / 16 + 10
+cycles at a read latency of L cycles, so B buffers give one job every
+(L + ceil(E / 16) + N / 16 + 10) / B cycles, as long as the eight read bursts
+of the AXI master allow B reads in flight. At L of 150 that is one job every 35
+cycles at E 108 and 38 at E 216, and one every about 55 at E 432, where a read
+takes two bursts and four reads fill the eight. Two engines need one job every
+about 65 cycles while both decode noise-only N 128 candidates (about 130
+cycles each) and one every about 110 cycles over the P3 mix. A third slot per
+engine would hold 7,168 bits of roles, interleaver and channel LLRs, 14,336
+bits in the large build, and would still need at least three buffers of
+4,096 bits in rate recovery to keep three reads in flight at L of 150. The
+five buffers hold 20,480 bits against 26,624 for that choice, and the two
+buffers added to the former three hold 8,192 bits, so the buffers were chosen.
 
 A UCI descriptor becomes one encode job (section 7). The block encodes one or two
 code blocks and writes the coded bits, and the completion follows the last write
@@ -629,7 +652,8 @@ own status, and one whose result arrives in the cycle of the write may complete
 with its own status or with ABORTED. A job whose descriptor read completed
 without error before the ABORT write completes with COOKIE_VALID 1 and its
 cookie. When the last R beat of the descriptor is taken in the cycle in which
-the ABORT write completes on the register port, the outcome is free: the job
+the ABORT write is accepted on the register port (the later of its AW and W
+handshakes), the outcome is free: the job
 completes with COOKIE_VALID 1 and its cookie, or with COOKIE_VALID 0. An aborted record has result count 0, skipped count 0 and failing index
 0xFF. Hit records, PBCH results and coded bits of the ring whose writes were
 issued before the abort may be in memory, and one whose write had started may
@@ -643,11 +667,15 @@ ring are given to the other decode ring as soon as the engine has dropped the
 job, not when the abort ends. The engine drops a job that was decoding, waiting
 in a loaded slot or holding its result in the first cycle of the abort, the
 first in which RING_STAT.ABORTING is set. A held result is not withdrawn. It is
-marked aborted and stays offered until the search unit takes it, which the
-search unit does within two cycles per engine, and the search unit discards it.
-A dispatched job that has no slot yet is dropped in the first cycle of the
-abort. Its buffer in rate recovery is freed when its LLR read has returned,
-and its window entry is given back within B cycles, one entry a cycle. A job whose construction rows or LLRs
+marked aborted from that cycle and stays offered until the search unit takes
+it, which the search unit does within two cycles per engine, and the search
+unit discards it. A dispatched job of the ring that has no slot in a cycle in
+which RING_STAT.ABORTING is set is dropped, and no job of the ring is given a
+slot in such a cycle. Its buffer in rate recovery is freed when its LLR read
+has returned, or at once when the read was not yet requested, and its window
+entry is given back within B cycles of the first cycle of the abort, one entry
+a cycle. These times are inside the block and cannot be seen at the ports. The
+unit testbenches check them. A job whose construction rows or LLRs
 were still being loaded is dropped in the cycle after the last of them reaches
 its slot, because construction and rate recovery always finish a slot, and an
 LLR read issued before the abort is answered first. The slot is free for a job
@@ -801,7 +829,7 @@ therefore changes only the decode time, EARLY_EXIT and ENG_EARLY.
 An engine counts a job in ENG_JOBS, and also in ENG_EARLY when the decode
 stopped early, in the cycle in which the search unit takes the job's result.
 The search unit takes one result a cycle, from the engines in turn. A job whose
-LLR read failed is not decoded. The engine to which it was dispatched returns an
+LLR read failed is not decoded. The engine to which it was given returns an
 LLR error for it and counts it in ENG_JOBS. A result that an engine still holds
 in the first cycle of an abort of its ring is marked aborted, taken and
 discarded by the search unit (section 5.7), and counted in neither counter,
@@ -813,9 +841,11 @@ After an LLR read error in a search set, the jobs of the set that come after
 the failing job in expansion order and were already dispatched when its result
 reached the search unit are decoded, with early exit as set, and counted,
 although their results are discarded (section 5.5). Later jobs of the set that
-were not yet dispatched are neither dispatched nor counted. How many jobs
-are dispatched ahead depends on engine and bus timing, so the sums of ENG_JOBS
-and ENG_EARLY over such a set are free.
+were not yet dispatched are neither dispatched nor counted. The sum of ENG_JOBS
+over such a set is therefore at least the number of decoded jobs up to and
+including the failing one, and at most the number of jobs of the set that are
+neither skipped nor duplicates. Within these bounds the sums of ENG_JOBS and
+ENG_EARLY over such a set depend on engine and bus timing and are free.
 
 The metric limit is a driver setting for an operating point. The LLR scale is
 the factor from the channel LLR to the 6-bit input LLR before rounding. Three

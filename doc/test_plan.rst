@@ -38,15 +38,22 @@ common       FIFO shapes, skid buffer, both arbiters, RAM wrappers in flop and
 dma          AXI4 slave model with random stalls on all five channels, random
              read latency, out-of-order return across IDs, SLVERR and DECERR
              by address range, unaligned requests across 4 KB, all clients at
-             once, W ahead of AW, protocol checks from the slave side
+             once, W ahead of AW, protocol checks from the slave side,
+             cancels on every read client and the descriptor AR raised in
+             the cycle after its issue
 regs         Reset values, read/write, strobes, W1C, the same-cycle meetings
              of specification section 3.2, AW/W skew, access in the first
              cycle after reset with the ready flops, priority, prefetch, ring
              order, completion ring wrap, phase and full, descriptor and
              completion errors, FENCE with an unfetched descriptor,
              coalescing, PBCH and UCI descriptor checks at every boundary,
-             both result ports in one cycle, and every abort meeting of
-             specification section 5.7 with exactly-once ring-order records
+             both result ports in one cycle, every abort meeting of
+             specification section 5.7 with exactly-once ring-order records,
+             an abort or enable clear placed in every cycle of a descriptor
+             fetch's path (request raised, held at the DMA port, waiting in
+             the DMA, AR stalled) with no descriptor AR raised after the cycle
+             after the write, and random aborts until at least 100 aborted
+             records
 search       Directed and random search sets against a scoreboard written
              from the specification, with behavioural engines, memory and
              hit-write sinks, duplicates, skips, sizes 6 and 10, overflow,
@@ -56,11 +63,22 @@ search       Directed and random search sets against a scoreboard written
              with jobs queued, in engines and in the window, and aborts of
              either ring held open for 4,000 cycles by stalled write
              responses while the other ring's jobs take the freed slots and
-             tags, each slot freed within 2 x engines + 1 cycles of its kill
+             tags, each slot freed within 2 x engines + 1 cycles of its kill,
+             the dispatch order checked on every dispatch against the jobs
+             waiting, mixed N with the pool full, LLR errors with the failing
+             job dispatched before and after its neighbours, duplicates
+             across the pool, aborts with prefetched unbound and bound jobs
+             and an aborted result offered, and PBCH beside a full pool at
+             every priority relation
 rrec         Independent model of specification section 6.2 in all three
              modes, saturation at E = 8,192, unaligned addresses, DMA errors,
              back-to-back requests for every engine and slot, several reads
-             outstanding at a read latency of 150 cycles, aborted fills
+             outstanding at a read latency of 150 cycles, aborted fills,
+             prefetch requests and binds with random gaps (a bind in the
+             request's cycle, late binds, every buffer taken before a bind),
+             drops of unbound jobs and kills of bound ones at every distance
+             from an abort, and the sustained rate of one buffer per job at
+             a read latency of 150 cycles
 cons         Every A of 1 to 140 over E from K to 8,192 against the model's
              construction, construction cycles per N, encode constructions
              with parity-check positions (K 18 to 1,023, N up to 1,024, both
@@ -75,6 +93,8 @@ scl          Random jobs of every list size and N against the model's
              changing between slots, LLR error, PBCH blocks from py3gpp,
              results held back while the next job runs, kills while
              decoding (at nine points), while filling and with a result held,
+             held results of an aborted ring offered until taken with the
+             aborted flag and left out of the counters,
              and an early-exit sweep over N 64 to 512, every list size and
              limits 0, 40, 600 and 65,535, each frame decoded with EE_DIS set
              and clear: every sort's smallest metric, all-failed flag and
@@ -142,6 +162,21 @@ ring_priority         Fetch order by priority and round robin
 ring_order_random     Exactly-once ring-order completion on all four rings
 fence_unfetched       FENCE with an unfetched descriptor on another ring
 enable_clear          Ring enable cleared with fetches in flight
+dispatch_order        Sets with N of 128, 256 and 512 in several orders, noise,
+                      hidden DCIs, duplicates and skipped sizes, with LLR data
+                      held back: no job's first LLR read before that of an
+                      earlier job of its set with N at least as large, no read
+                      for skipped or duplicate jobs, records against the model
+llr_error_order       LLR read errors early and late in expansion order, with
+                      smaller or larger N around the failing job: the record
+                      and the hits before it against the model, ENG_JOBS and
+                      ENG_EARLY within the bounds of section 6.6
+desc_read_after_write ABORT, RING_CTRL.EN clear and CTRL.EN clear at every
+                      offset of 0 to 40 cycles after a doorbell, with and
+                      without other rings' traffic and with AR stalls: no
+                      descriptor AR raised after the cycle after the write,
+                      RING_CONS, the cookies and exactly-once ring-order
+                      completion
 reset_midtraffic      Reset in mid-traffic, then an access in the first cycle
 uci_pc_sizes          Every A of 12 to 25 over several E, both n_PC^wm values
 uci_boundaries        A = 19/20, 359/360 with E = 1,087/1,088, 1,012/1,013
@@ -205,7 +240,10 @@ cover_desc_errors     Unmapped engine counter reads, then descriptor read
                       job completed after it
 perf_cycles           Cycles per candidate, N = 512, K = 164, list 8
 perf_busy             Engine busy fraction over 48 mixed candidates, hidden
-                      DCIs and noise at p3 with its limit, every DCI found
+                      DCIs and noise at p3 with its limit, every DCI found,
+                      and each engine's idle cycles in the window split by
+                      cause (no job ready for a slot, slot loading, result
+                      buffer full, start, no job left)
 perf_busy_lat150      The same with a fixed read latency of 150 cycles
 perf_noise_p1         Noise-only decode time with early exit against EE_DIS on
                       the same candidates at p1 (N = 512), against 70%
@@ -279,8 +317,10 @@ early-exit rules on noise-only candidates and reports figures only.
 
 ``make regress`` runs outside CI. It runs every unit testbench and every
 top-level test of ``make test`` on both builds with seeds 2 to 21
-(``REGRESS_SEEDS``), one run for each test, build and seed. The perf tests are
-left out, because they are measurements on seed 1. A unit testbench takes its
+(``REGRESS_SEEDS``), one run for each test, build and seed. Of the perf tests
+it runs only ``perf_busy`` and ``perf_busy_lat150``, on seeds 2 to 5
+(``REGRESS_PERF_SEEDS``), and prints the lowest busy figure of each test and
+build. A unit testbench takes its
 seed through ``+verilator+seed``. The harness takes it through ``--seed`` and
 ``+verilator+seed``, so the stimulus and the random initial state both change.
 A run passes under the rules of ``make test``. A run that exceeds its
@@ -301,8 +341,11 @@ The harnesses in dv/formal instantiate the RTL unchanged, with the sizes set
 through the configuration struct, and state their properties as immediate
 assertions, because the prover's front end takes no SVA sequences. The RTL is
 read with ``SYNTHESIS`` defined, so its own assertion blocks are left out of
-the proofs. A k-induction proof also proves the invariants that its induction
-step needs, which are written in the harness next to the property.
+the proofs. Every property task is a k-induction proof and holds for traces of
+any length. The induction step needs invariants on the design's counters,
+pointers and FIFOs, which are written in the harness next to the property and
+proved with it. They name internal signals by their hierarchical names, so a
+change of those names in the RTL needs the harness to follow.
 
 A task passes only when its log ends with ``DONE (PASS, rc=0)`` within
 ``FORMAL_LIMIT`` (900 s). A failed, undecided or timed-out task, a missing log,
@@ -312,52 +355,114 @@ listed in dv/known_failing.txt is run and reported, but does not fail it.
 6.1 Proofs
 ----------
 
-The proofs are listed in the table below. A bounded proof (BMC) holds for
-every trace of the given number of cycles from reset. A cover task shows that
-the harness reaches the case named, so that the proof is not vacuous.
+The proofs are listed in the table below. The depth of a k-induction task is
+its induction length. A cover task shows that the harness reaches the cases
+named, so that the proof is not vacuous.
 
 ======================= ============================== ====================== ================================================
 Task                    Design and size                Engine and depth       Properties
 ======================= ============================== ====================== ================================================
 formal-llr:prove        shm_scl_ctrl and shm_scl_llr,  k-induction, depth 12  A write reaches no bank that another live path
-                        2 f/g elements per path, N =   (smtbmc, Yices),       points to. A live path reads the rows that its
-                        32, 8 paths, RAM stages 3 and  unbounded              own line of paths wrote last. The crossbar uses
+                        2 f/g elements per path, N =   (smtbmc, Yices)        points to. A live path reads the rows that its
+                        32, 8 paths, RAM stages 3 and                         own line of paths wrote last. The crossbar uses
                         4                                                     the stage that was read.
 formal-llr:cover        as above                       cover, depth 40        A live path reads the tracked rows through a
                                                                               pointer copied from another path.
-formal-ring:job         shm_regs_ring, PBCH ring       k-induction, depth 8,  Records leave in ring order, one descriptor
-                                                       unbounded              index after the other, never more than four
+formal-ring:job         shm_regs_ring, PBCH ring       k-induction, depth 8   Records leave in ring order, one descriptor
+                                                       (smtbmc, Yices)        index after the other, never more than four
                                                                               behind CONS.
-formal-ring:maint       shm_regs_ring, maintenance     k-induction, depth 8,  As above, with NOP and FENCE descriptors.
-                        ring                           unbounded
-formal-ring:cover_job   PBCH ring                      cover, depth 30        An ABORTED record taken as the third record, and
-                                                                              a result arriving under an abort.
-formal-ring:cover_maint maintenance ring               cover, depth 30        An ABORTED record taken as the third record, and
-                                                                              a FENCE closing.
-formal-progress:job     shm_regs_ring, PBCH ring, with BMC, depth 44 (abc     The oldest descriptor in the tracker closes
-                        the latencies of section 6.2   bmc3)                  within 36 cycles, under aborts, read errors and
-                                                                              NOPs.
-formal-progress:maint   shm_regs_ring, maintenance     BMC, depth 44 (abc     As above, with FENCE descriptors.
-                        ring                           bmc3)
+formal-ring:maint       shm_regs_ring, maintenance     k-induction, depth 8   As above, with NOP and FENCE descriptors.
+                        ring                           (smtbmc, Yices)
+formal-ring:cover_job   PBCH ring                      cover, depth 30        An ABORTED record taken as the third record, a
+                                                                              result arriving under an abort, and a record
+                                                                              taken after a cancel dropped an unissued read.
+formal-ring:cover_maint maintenance ring               cover, depth 30        An ABORTED record taken as the third record, a
+                                                                              FENCE closing, and a record taken after a
+                                                                              cancel dropped an unissued read.
+formal-progress:job     shm_regs_ring, PBCH ring, with k-induction, depth 8   The oldest descriptor in the tracker closes
+                        the latencies of section 6.2   (smtbmc, Yices)        within 60 cycles, under aborts, cancels, read
+                                                                              errors and NOPs.
+formal-progress:maint   shm_regs_ring, maintenance     k-induction, depth 8   As above, with FENCE descriptors.
+                        ring                           (smtbmc, Yices)
 formal-progress:cover   PBCH ring                      cover, depth 30        A record taken under an abort as the third
-                                                                              record.
-formal-window:order     shm_search_window, 4 entries,  k-induction, depth 6,  Entries retire in allocation order, each once
-                        2 engines                      unbounded              and only while live.
-formal-window:outcome   as above                       BMC, depth 14 (abc     A search entry retires with exactly one retire
-                                                       bmc3)                  record, with a hit only after its engine
-                                                                              returned a hit and no LLR error of its set
-                                                                              retired before it, and with an LLR error only
-                                                                              after its engine returned one. A flushed
-                                                                              (duplicate or skipped) entry is never decoded
-                                                                              and writes no record.
-formal-dma:bursts       shm_dma_rd, 4 clients,         BMC, depth 16 (abc     At most read_bursts bursts between the AR
-                        read_bursts = 2                bmc3)                  handshake and the last R beat. No burst crosses
+                                                                              record, and one taken after a cancel.
+formal-window:order     shm_search_window, 4 entries,  k-induction, depth 6   Entries retire in allocation order, each once
+                        2 engines                      (smtbmc, Yices)        and only while live.
+formal-window:outcome   as above                       k-induction, depth 6   Entries are launched, flushed and answered in
+                                                       (smtbmc, Yices)        any order. A search entry retires with exactly
+                                                                              one retire record, with a hit only after its
+                                                                              engine returned a hit and no LLR error of its
+                                                                              set retired before it, and with an LLR error
+                                                                              only after its engine returned one. A flushed
+                                                                              (duplicate, skipped or stopped) entry is never
+                                                                              decoded and writes no record.
+formal-window:cover     as above                       cover, depth 12        A hit retires after a later entry that
+                                                                              overtook it has its result, and after a later
+                                                                              entry of its set returned an LLR error. An LLR
+                                                                              error retires after a later entry overtook it,
+                                                                              and with the next entry of its set flushed. An
+                                                                              aborted result is taken for a tag that a new
+                                                                              job holds.
+formal-dma:bursts       shm_dma_rd, 4 clients,         k-induction, depth 4   At most read_bursts bursts between the AR
+                        read_bursts = 2                (smtbmc, Yices)        handshake and the last R beat. No burst crosses
                                                                               a 4 KB boundary.
-formal-dma:delivery     as above                       BMC, depth 12 (abc     Every response beat of a client carries the tag
-                                                       bmc3)                  of its oldest open request and bytes of that
-                                                                              client's R beats only, and a request closes
-                                                                              once.
+formal-dma:delivery     as above                       k-induction, depth 3   The first burst issued for a client belongs to
+                                                       (smtbmc, Bitwuzla)     its oldest waiting request, which no cancel of
+                                                                              that cycle matches. Every response beat of a
+                                                                              client carries the tag of its oldest open
+                                                                              request and bytes of that client's R beats
+                                                                              only, and a request closes once.
+formal-dma:cover        as above                       cover, depth 10        Two bursts in flight, a burst that ends at a
+                                                                              4 KB boundary, and a request of client 0 or 1
+                                                                              closed after a cancel dropped a later one.
 ======================= ============================== ====================== ================================================
+
+The invariants that the induction steps of the window, DMA and tracker
+proofs need are listed in the table below. The lazy-copy proof keeps its
+own.
+
+======================= ==================================================================================
+Task                    Invariants
+======================= ==================================================================================
+formal-window:outcome   The live entries run from the head and carry their allocation numbers in turn. A
+                        tag is launched exactly when the harness has asked its engine. A held tag is
+                        launched and dropped, and a launched, dropped tag is held. A launched tag that was
+                        not dropped is live and not done. A dropped live entry is done. For a live entry
+                        that was not dropped, done, hit and LLR error match what the harness saw, it was
+                        answered or flushed but not both, and it is neither while launched.
+formal-dma:bursts       The DMA's outstanding count equals the bursts on the bus plus those in the AR skid
+                        buffer, and is at most read_bursts. Every burst in the skid buffer is in its page.
+                        The slave's beat count of a client is zero while none of its bursts is on the bus
+                        and within the length of its oldest burst otherwise.
+formal-dma:delivery     The bursts above, plus a record of every issued burst with its length and the
+                        issue number of its request, which matches the bus and the skid buffer in order.
+                        The round-robin pointer is one-hot and a held grant points at a requester. The
+                        waiting requests are the splitter's two stages, and the open requests are the
+                        closing ones (a last response beat or a flush) followed by the realignment FIFO,
+                        with their tags in order. The FIFO pointers and count agree. A partly issued
+                        request is the FIFO's last entry. Each open request is owed exactly the beats
+                        still in the beat register, the recorded bursts and the splitter. A request with
+                        an extra AXI beat has two beats at least. The previous beat, the beat register and
+                        the flush stage hold data of their own client.
+formal-ring:job,        Every open tracker entry is being read, held by a unit, a FENCE or done. A FENCE
+formal-ring:maint       appears on the maintenance ring only. A done slot was issued, an issued newer slot
+                        has an issued older one, the harness's issue flags match the slots, and its oldest
+                        open read is the slot at the read pointer. The tracker is closed and the slots are
+                        empty once an abort stops waiting. These come in addition to the invariants on
+                        the tracker entries and slots that the order proof already had.
+formal-progress:job,    The above, the wait counters of section 6.2 at most at their limits, quiet_q at
+formal-progress:maint   most 4, every open entry's recorded FENCE indices equal to the stable producer
+                        indices, and the wait of the oldest descriptor plus its remaining time below 60.
+======================= ==================================================================================
+
+The remaining time is an upper limit that falls by one at least in every
+cycle until the record of the oldest descriptor is taken. Its reads count two
+cycles for each unissued read and each missing beat, in issue order. A job
+held by a unit waits for one result per unfinished tracker entry, three cycles
+each. An abort waits for busy_i to stay low and four quiet cycles after it,
+and for every read of the ring to return, and 22 cycles cover the longest
+abort wait, which is added to the normal path because an abort can start at
+any time.
 
 6.2 Assumptions
 ---------------
@@ -372,70 +477,107 @@ in the shipped design.
   zero, because an exit by the limit takes the same step as an exit with all
   paths failed, which the free CRC input gives at every sort. Leaf roles,
   selection and kills are free.
-* Job tracker: a grant answers a request, and each descriptor read returns
-  four beats to its own open slot, where the two slots may interleave. A unit
-  holds a job from its hand-over to its result, drops it only under an abort of
-  the ring, and reports the ring busy while it holds it. Results carry the
-  ring's number, and records are taken only when offered. Producer index,
-  ring size, enable, abort requests, descriptor contents, read errors and
-  FENCE indices are free.
-* Tracker progress: the environment answers within fixed latencies. A grant
-  comes within one cycle of a request, beats come in grant order (the
-  descriptor reads share one AXI ID) with at most one idle cycle between them,
-  a job is taken within one cycle, a result comes at least every third cycle
-  while a unit holds a job, a record is taken within one cycle, and busy_i is
-  low from the third cycle of an abort. The other rings are idle and complete,
-  so that every FENCE is met. The bound of 36 cycles holds for these latencies
-  only.
+* Job tracker: a grant answers a request. The DMA issues the ring's
+  descriptor reads in grant order and never in the cycle of a cancel, a cancel
+  drops every read that is not yet issued, and each issued read returns four
+  beats to its own slot, where the two slots may interleave. A unit holds a
+  job from its hand-over to its result, drops it only under an abort of the
+  ring, and reports the ring busy while it holds it. Results carry the ring's
+  number, and records are taken only when offered. Producer index, ring size,
+  enable, abort requests, cancels, descriptor contents, read errors and FENCE
+  indices are free.
+* Tracker progress: the environment answers within the latencies listed in
+  the table below, beats come in issue order (the descriptor reads share one
+  AXI ID), and the other rings are idle and complete, so that every FENCE is
+  met. The specification gives no latencies, so the bound of 60 cycles holds
+  for these only.
 * Reorder window: entries are allocated only into room, launched or flushed
-  once while live and not done, and released only while held. An engine
-  answers only a launched tag that it was not told to drop, and two engines
-  never hold one tag. A set starts in a context only when none of its entries
-  is left, and is marked failed when its LLR error retires, as the search unit
-  does. Aborts, room, write handshakes and engine results are otherwise free.
+  once while live and not done, in any order and never while their ring
+  aborts, and released only while held. An engine answers only a launched tag
+  that it was not told to drop, and two engines never hold one tag. A result
+  marked aborted can come at any time with any tag. A set starts in a context
+  only when none of its entries is left, and is marked failed when its LLR
+  error retires, as the search unit does. Aborts, room, write handshakes and
+  engine results are otherwise free.
 * DMA read path: the AXI slave keeps each ID in order and interleaves IDs
   freely, with random AR stalls and response codes. Every request has a length.
-  Each client numbers its requests in their tags, which the DMA only carries.
+  Each client numbers its requests in its tags, which the DMA only carries and
+  compares with a cancel. Cancels, their tags and masks, and the enable are
+  free.
+
+The latencies of the progress proof are listed in the table below. A limit of
+one cycle means that the answer comes in the cycle of the request or in the
+next one.
+
+=============================================== =========================================
+Answer                                          Limit
+=============================================== =========================================
+Fetch grant to a request of the ring            1 cycle
+DMA issue of a granted descriptor read          1 cycle
+Next beat of an issued read                     1 cycle
+Job taken by the search unit or the encoder     1 cycle
+Result while a unit holds a job of the ring     2 cycles without a result at most
+Record taken by the completion writer (the      1 cycle
+completion write answered, the completion ring
+not full and served in turn)
+busy_i low under an abort                       from the third cycle of the abort
+=============================================== =========================================
 
 6.3 Simulator copies
 --------------------
 
-The properties are also written as concurrent assertions at the end of the
-modules, as listed below. ``make formal`` runs the unit testbenches scl, regs,
-search and dma on both builds in the event-driven simulator (the same runs as
-``make sim-test``), and a failed assertion fails the run. The tracker's
-progress bound and the window's outcome checks have no copy, because the bound
-holds only for the latencies of the harness and the outcome needs the
-harness's record of each result. The search testbench compares the window's
-records with its scoreboard (section 2).
+The properties are also written as concurrent assertions, at the end of the
+modules or in a checker that dv/formal/shm_fv_bind_<unit>.sv binds into the
+module, as listed below. ``make formal`` runs the unit testbenches scl, regs,
+search and dma on both builds in the event-driven simulator with the bind file
+of the unit compiled after the testbench, and a failed assertion fails the
+run. The search testbench also compares the window's records with its
+scoreboard (section 2).
 
-============== ======================================================== ==========
-Proof          Assertions                                               Testbench
-============== ======================================================== ==========
-Lazy copy      lazy_copy_exclusive and lazy_copy_lineage (shm_scl_llr), scl
-               survivor_of_live_path (shm_sort) for the assumption on
-               the sorter
-Tracker order  completes_in_ring_order, done_index_steps and cons_bound regs
-               (shm_regs_ring)
-Window order   live_from_head and retire_of_live (shm_search_window)    search
-DMA bursts     outstanding_bound and ar_in_page (shm_dma_rd)            dma
-DMA delivery   push_has_room (shm_dma_rd_align)                         dma
-============== ======================================================== ==========
+================ ============================================================ ==========
+Proof            Assertions                                                   Testbench
+================ ============================================================ ==========
+Lazy copy        lazy_copy_exclusive and lazy_copy_lineage (shm_scl_llr),     scl
+                 survivor_of_live_path (shm_sort) for the assumption on
+                 the sorter
+Tracker order    completes_in_ring_order, done_index_steps and cons_bound     regs
+                 (shm_regs_ring)
+Tracker progress oldest_closes (shm_fv_bind_regs.sv in shm_regs_ring)         regs
+Window order     live_from_head and retire_of_live (shm_search_window)        search
+Window outcome   outcome_search_record, outcome_hit, outcome_llr_error,       search
+                 outcome_flushed and outcome_answered (shm_fv_bind_search.sv
+                 in shm_search_window)
+DMA bursts       outstanding_bound and ar_in_page (shm_dma_rd)                dma
+DMA delivery     issue_of_oldest, response_of_oldest and response_data        dma
+                 (shm_fv_bind_dma.sv in shm_dma_rd), push_has_room
+                 (shm_dma_rd_align)
+================ ============================================================ ==========
+
+The progress assertion is checked only while the simulated environment has
+kept to the latencies of section 6.2 since the tracker was last idle, because
+the bound holds for those latencies only. The regs testbench answers more
+slowly, so on seed 1 of both builds the check is armed in a few hundred
+cycles per ring and never while the oldest descriptor has waited more than one
+cycle.
+response_data compares every byte of a response with the request's own R
+beats at its offset, which is more than the proof's byte pattern per client.
 
 6.4 Results and limits
 ----------------------
 
 Every task passes. The run time of each task is printed in the summary of
 ``make formal``. The whole target, with its eight simulation runs, took 3
-minutes 0 seconds and 4 minutes 27 seconds in two runs at ``-j2``
-(``FORMAL_SBY_JOBS=1``) on the development machine, which other jobs shared.
+minutes 20 seconds at ``-j8`` on the development machine, which other jobs
+shared (load average about 11 on 8 cores). The longest task is
+formal-dma:delivery (189 s).
 
 The realignment FIFO of each DMA read client has one place more than the burst
 limit. An entry is popped one cycle after the last burst of its request
 retires, so in that cycle a client can hold one entry more than it has bursts
-open. With the FIFO only as deep as the limit, formal-dma:delivery fails at
-step 11: the request whose first burst issues in that cycle is not queued, its
-data goes out under the next request's tag, and it never closes.
+open. With the FIFO only as deep as the limit, formal-dma:delivery fails, and
+a bounded run from reset loses an open request at step 7. The request whose
+first burst issues in that cycle is not queued, its data goes out under the
+next request's tag, and it never closes.
 
 The proofs have the following limits.
 
@@ -444,10 +586,10 @@ The proofs have the following limits.
   and the channel stage are outside the pointer table and are not checked.
 * The reorder window is proved with 4 entries and the DMA with two bursts in
   flight, against 16 and eight in the shipped builds.
-* The window's outcome and both DMA tasks are bounded at the depths given.
-  The delivery task stops at depth 12, because a further cycle takes minutes.
-* The tracker's progress bound holds for the latencies of section 6.2 and
-  depth 44 only. The window and the DMA have no progress proof.
+* The progress bound of 60 cycles is the largest wait plus remaining time that
+  the harness counts, not the longest wait. Bounded runs from reset reach a
+  wait of 34 cycles and found none of 40 within 52 cycles.
+* The window and the DMA have no progress proof.
 
 
 7. Deliberate test bugs

@@ -126,13 +126,13 @@ The size and routing results are listed in the table below.
 Layout      Synthesis Cells    Area (um2) Utilization  DRC   Unrouted   Equivalence
             cells
 =========== ========= ======== ========== ============ ===== ========== =============
-regs        17,484    22,080   2,859      45.3%        0     0          proved
-dma         19,914    29,156   3,574      49.9%        0     0          proved (1)
+regs        17,807    22,396   2,900      45.6%        0     0          proved
+dma         20,091    29,525   3,632      50.4%        0     0          proved (1)
 cons        22,767    25,762   3,049      42.9%        0     0          proved
-rrec        39,204    45,211   6,018      43.4%        0     0          proved
-search      49,345    65,610   8,524      47.1%        0     0          proved
+rrec        55,282    63,524   8,575      43.3%        0     0          proved
+search      55,995    74,415   9,870      47.1%        0     0          proved
 enc         123,521   150,879  20,258     44.6%        0     0          proved
-scl         153,975   200,727  27,876     46.3%        0     0          proved
+scl         154,226   206,042  28,202     46.9%        0     0          proved
 =========== ========= ======== ========== ============ ===== ========== =============
 
 (1) The strict check of dma gave no answer. Its reference holds unknown
@@ -145,20 +145,22 @@ picoseconds.
 =========== ================ ============== ================ ==============
 Layout      WC setup         WC hold        BC setup         BC hold
 =========== ================ ============== ================ ==============
-regs        716.0 / 0.0      51.2 / 0.0     1,369.1 / 0.0    15.8 / 0.0
-dma         929.2 / 0.0      55.1 / 0.0     1,472.8 / 0.0    12.7 / 0.0
+regs        707.0 / 0.0      55.7 / 0.0     1,358.8 / 0.0    14.8 / 0.0
+dma         762.8 / 0.0      52.7 / 0.0     1,120.0 / 0.0    11.3 / 0.0
 cons        1,063.3 / 0.0    46.9 / 0.0     1,353.1 / 0.0    11.1 / 0.0
-rrec        995.7 / 0.0      54.7 / 0.0     1,340.8 / 0.0    13.0 / 0.0
-search      720.9 / 0.0      54.2 / 0.0     1,134.8 / 0.0    11.6 / 0.0
+rrec        726.6 / 0.0      55.0 / 0.0     1,113.2 / 0.0    14.0 / 0.0
+search      456.0 / 0.0      52.0 / 0.0     959.3 / 0.0      12.4 / 0.0
 enc         593.8 / 0.0      45.1 / 0.0     1,168.9 / 0.0    9.6 / 0.0
-scl         382.3 / 0.0      42.5 / 0.0     1,260.9 / 0.0    8.8 / 0.0
+scl         374.1 / 0.0      54.1 / 0.0     1,199.9 / 0.0    13.5 / 0.0
 =========== ================ ============== ================ ==============
 
 The synthesis cell counts are those of the layout's own synthesis run. The
 difference to the routed count is mostly hold buffers at BC and the taps.
 
 The area and utilization of scl include its 24 macros (2,451 um2). The
-engine layout took 15 minutes on three cores, equivalence included.
+engine layout took about 25 minutes on three cores, equivalence included, on
+a machine shared with other runs. The cons and enc layouts were not run again
+on this revision, because their RTL did not change.
 
 An earlier engine layout at a reduced size (two f/g elements per path, with
 four ``fakeregfile_128x64`` in one row at x of 50, 90, 130 and 170 um) did

@@ -38,7 +38,7 @@ gate-reset: $(GATE_NETLIST)
 # =============================================================================
 
 GATE_VFLAGS := $(filter-out --top-module shm_tb_top,$(HARNESS_VFLAGS)) --top-module shm_tb_top \
-               -Wno-UNOPTFLAT -Wno-SPECIFYIGN -Wno-MULTIDRIVEN
+               -Wno-UNOPTFLAT -Wno-SPECIFYIGN -Wno-MULTIDRIVEN +define+SHM_NETLIST
 
 $(GATE_OUT)/harness/shm_harness: $(GATE_NETLIST) $(HARNESS_SRCS) dv/gate/shm_top.sv $(GATE_MODELS)
 	@mkdir -p $(GATE_OUT)/harness

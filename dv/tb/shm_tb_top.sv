@@ -184,6 +184,11 @@ module shm_tb_top
   // result buffer full, 4 ready slot waiting to start
   logic [1:0][2:0] cause;
 
+`ifdef SHM_NETLIST
+  // a netlist keeps no engine hierarchy to probe
+  assign cause      = '0;
+  assign probe_sent = '0;
+`else
   for (genvar e = 0; e < 2; e++) begin : g_probe
     if (e < CFG.num_engines) begin : g_on
       always_comb begin
@@ -206,6 +211,7 @@ module shm_tb_top
       assign probe_sent[e] = 1'b0;
     end
   end
+`endif
 
   assign probe_cause0 = cause[0];
   assign probe_cause1 = cause[1];

@@ -652,21 +652,55 @@ points, which has not passed: eqy still finds unequal partitions in the
 dispatch's busy and killed flags, not yet examined. Two rows are already
 waived, so m036 is not, and ``make mutants`` fails on it.
 
-The results of ``make mutants`` on the full table are given in the table
-below. The wall time was measured on a machine of 8 cores that other jobs kept
-at a load of 7 to 19. The longest chain is the register unit, whose testbench
-took 604 s to build and run without a fault, and whose row m017 changes a
-generated header and is compiled again in full.
+Row m044 (the pool's pick keeps only the entry being taken) adds one idle
+cycle after every dispatch from the pool and changes no record. The search
+testbench holds rate recovery until the pool holds eight jobs, then keeps it
+ready and checks that the first B prefetches (5 in the large build, 3 in the
+small build) are taken on B consecutive cycles. This check kills the row, under
+which the 5 prefetches take 9 cycles.
+
+Rows m043, m051 and m053 survive as well, and each is equivalent to the design.
+Both waivers are taken, so each is listed in dv/known_failing.txt with its
+reason, as m036 is. The reasons are summarized in the table below.
+
+====== ================= ================================ ============================================
+Row    Module            Fault                            Reason it cannot be seen
+====== ================= ================================ ============================================
+m043   shm_search_pool   Reset of stop_tag_q[1] written   The tag is read only while the set's stop
+                         to index 2                       flag in shm_search is set, and the flag
+                                                          rises in the cycle in which the tag loads
+m051   shm_regs_ring     slot_sent_q kept through reset   The flags are read only with slot_busy_q,
+                                                          and the fetch grant that makes a slot busy
+                                                          clears its flag
+m053   shm_dma_split     seg_m1 taken from beat_q[4:0]    The 4-bit seg_m1 depends only on the low 4
+                                                          bits of beat_q, which eqy proves with
+                                                          dv/mutants/proofs/m053.eqy
+====== ================= ================================ ============================================
+
+Verilator builds m043 with a SELRANGE warning, but slang rejects the index out
+of range, so neither the slang lint nor eqy can read the row. eqy cannot
+partition m051, because the reset value of its flop is the flop's own output.
+
+The results are given in the table below. The 41 rows of the search,
+rate-recovery, engine, register and DMA units were run on this revision in two
+calls of dv/mutants/run.sh with four runs in parallel, on a machine of 8 cores
+that other jobs kept at a load of 7 to 21. The nine rows of the construction,
+encoder and common units were not run again, because their own RTL and
+testbenches have not changed since the last full run, and their kills are
+taken from that run. The longest chain is the register unit, whose testbench
+took 386 s to 539 s to build and run without a fault. Its row m017 changes a
+generated header and is compiled again in full, in 355 s.
 
 =============================================== ============ ===================== ================
 Figure                                          Result       Target                Make target
 =============================================== ============ ===================== ================
-Rows in the table                               40           30 or more            ``make mutants``
-Killed                                          37           every row not waived  ``make mutants``
+Rows in the table                               52           30 or more            ``make mutants``
+Killed                                          46           every row not waived  ``make mutants``
 Waived, proved equivalent by eqy                2            at most 2             ``make mutants``
-Survived (m036)                                 1            0                     ``make mutants``
+Survived (m036, m043, m051, m053)               4            0                     ``make mutants``
 Not judged                                      0            0                     ``make mutants``
-Wall time with ``MUTANT_JOBS=8``                849 s        (none)                ``make mutants``
+Wall time, 26 rows on moved and new lines       1,100 s      (none)                ``run.sh -j 4``
+Wall time, 15 other rows of the same units      471 s        (none)                ``run.sh -j 4``
 =============================================== ============ ===================== ================
 
 8. Coverage

@@ -1188,6 +1188,7 @@ module tb_search;
   int                  rrec_buffers = CFG.llr_buffers;
   bit                  rrec_loose = 1;
   bit                  rrec_hold = 0;
+  bit                  rrec_steady = 0;
   bit                  bind_hold = 0;
   int                  rrec_lat = 150;
   bit                  bind_due                       [NE] [2];
@@ -1339,7 +1340,7 @@ module tb_search;
 
       rr_ready <= !rrec_hold && !gate_waiting && (rbufs.size() < rrec_buffers) && ($urandom_range(
           0, 3
-      ) != 0);
+      ) != 0 || rrec_steady);
       rb_ready <= !bind_hold && ($urandom_range(0, 4) != 0);
 
       cq_ready <= $urandom_range(0, 2) != 0;
@@ -2552,6 +2553,44 @@ module tb_search;
   endtask
 
 
+  // A pool holding jobs hands one out in every cycle in which rate recovery
+  // is ready, so the prefetches that fill the buffers after a hold leave on
+  // consecutive cycles.
+  longint burst_at        [$];
+  bit     burst_watch = 0;
+  int     burst_span = -1;
+
+  always @(posedge clk) begin
+    if (burst_watch && rr_valid && rr_ready) burst_at.push_back(cycle);
+  end
+
+  task automatic burst_case();
+    set_c   s;
+    longint start;
+    s = sized_set(8);
+    for (int j = 0; j < 8; j++) s.e[j] = 14'(E256);
+    rrec_hold = 1;
+    commit_set(s);
+    wait_pool(8);
+    burst_at.delete();
+    burst_watch = 1;
+    rrec_steady = 1;
+    rrec_hold   = 0;
+    start       = cycle;
+    while (burst_at.size() < CFG.llr_buffers && cycle - start < 200) @(posedge clk);
+    burst_watch = 0;
+    rrec_steady = 0;
+    if (burst_at.size() < CFG.llr_buffers) begin
+      error($sformatf("%0d of %0d prefetches left a held pool", burst_at.size(), CFG.llr_buffers));
+    end else begin
+      burst_span = int'(burst_at[CFG.llr_buffers-1] - burst_at[0]) + 1;
+      if (burst_span != CFG.llr_buffers)
+        error($sformatf(
+              "%0d prefetches from a held pool took %0d cycles", CFG.llr_buffers, burst_span));
+    end
+    wait_idle();
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -2608,6 +2647,10 @@ module tb_search;
     wait (cpl_count == sets.size() && pbch_cpl_count == pbchs.size());
     repeat (200) @(posedge clk);
     if (cpl_valid) error("completion beyond the last job");
+
+    // back-to-back dispatch, last so that the random traffic above is unchanged
+    burst_case();
+
     if (overlap == 0) error("no set was accepted while another was open");
     foreach (status_count[st]) $display("  status 0x%02h: %0d sets", st, status_count[st]);
     $display("  %0d hit records, %0d sets accepted with another open, %0d cycles", records,
@@ -2647,6 +2690,7 @@ module tb_search;
              prefetches, binds, rrec_drops, unbound_max, CFG.llr_buffers);
     $display("  pool: at most %0d jobs, %0d dispatches ahead of an older job, %0d flushed",
              pool_peak, out_of_order, flushes);
+    $display("  %0d prefetches from a held pool in %0d cycles", CFG.llr_buffers, burst_span);
     $display(
         "  contested with a pool of two or more: PBCH higher %0d, search higher %0d, equal %0d",
         prio_with_pool[0], prio_with_pool[1], prio_with_pool[2]);

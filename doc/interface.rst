@@ -44,9 +44,10 @@ Every decode job has K of at least 36 (section 6.1), so its N is at least 64.
 2.1 Signals
 -----------
 
-All ports are synchronous to ``clk``. The AXI ports are packed request and
-response structs whose types are parameters of ``shm_top``. The defaults are
-defined in ``shm_pkg``.
+Every port is synchronous to ``clk``, except that ``rst_ni`` is asserted
+asynchronously (section 2.4). The AXI ports are packed request and response
+structs whose types are parameters of ``shm_top``. The defaults are defined in
+``shm_pkg``.
 
 The top-level ports are listed in the table below.
 
@@ -74,14 +75,43 @@ lite_req_t     shm_lite_req_t                   AXI4-Lite request struct
 lite_rsp_t     shm_lite_rsp_t                   AXI4-Lite response struct
 ============== ================================ ======================================
 
+The fields of the default structs are listed in the table below, with their
+widths in bits. The address fields ``aw`` and ``ar`` of the AXI4 structs each
+hold id 4, addr 32, len 8, size 3, burst 2, lock 1, cache 4, prot 3 and qos 4,
+and those of the AXI4-Lite request hold addr 32 and prot 3.
+
+============== =================================================================
+Struct         Fields
+============== =================================================================
+shm_axi_req_t  aw, aw_valid 1, w (data 128, strb 16, last 1), w_valid 1,
+               b_ready 1, ar, ar_valid 1, r_ready 1
+shm_axi_rsp_t  aw_ready 1, w_ready 1, b (id 4, resp 2), b_valid 1, ar_ready 1,
+               r (id 4, data 128, resp 2, last 1), r_valid 1
+shm_lite_req_t aw, aw_valid 1, w (data 32, strb 4), w_valid 1, b_ready 1, ar,
+               ar_valid 1, r_ready 1
+shm_lite_rsp_t aw_ready 1, w_ready 1, b_resp 2, b_valid 1, ar_ready 1,
+               r (data 32, resp 2), r_valid 1
+============== =================================================================
+
+A type that overrides a default must have fields of the same names and widths.
+It may have further fields, such as AxREGION or AxUSER, which the block drives
+to 0 in its requests and ignores in responses. The AXI4-Lite prot fields are
+ignored.
+
 2.2 AXI4 master
 ---------------
 
 The master has 32-bit addresses, 128-bit data and 4-bit IDs. It issues INCR bursts
-of at most 16 beats of 16 bytes (AxSIZE = 4). No burst crosses a 4 KB boundary.
-AxCACHE is 0011, AxPROT is 000, AxLOCK and AxQOS are 0. Partial beats are written
-with byte strobes. At most eight read bursts and eight write bursts are outstanding.
-W beats are sent in AW order.
+of at most 16 beats of 16 bytes (AxSIZE = 4). AxCACHE is 0011, AxPROT is 000,
+AxLOCK and AxQOS are 0. At most eight read bursts and eight write bursts are
+outstanding.
+
+Every access covers exactly the 16-byte beats that hold at least one byte of its
+data, also for data at any byte alignment, so AxADDR is always a multiple of 16.
+A write strobes only the bytes of its data. The beats are split into bursts at
+every 256-byte boundary, so no burst crosses a 4 KB boundary. Software must not
+place a ring, table, buffer or array so that it runs past address 0xFFFF_FFFF.
+The outcome is undefined if it does.
 
 Each client has its own ID, so responses of one client return in order. Responses
 of different IDs may return in any order. The IDs are listed in the table below.
@@ -98,31 +128,49 @@ ID Read client                    ID Write client
 R data is always accepted (RREADY is high whenever a read is outstanding), because
 a client issues a read only when it can take all of its data.
 
-Bursts of different clients interleave on every channel, and the block accepts
-R beats of different IDs interleaved. Reads and writes are
-not ordered against each other, even to the same address.
+Bursts of different clients are issued in any order on AR and AW, and the block
+accepts R beats of different IDs interleaved. W beats are sent in AW order, and
+the W beats of one burst are never interleaved with those of another. Reads and
+writes are not ordered against each other, even to the same address.
 
 An SLVERR or DECERR response on any beat of a read or write fails the request it
-belongs to. Section 5.5 gives the effect on the job.
+belongs to. A failed request is still completed on the bus. The remaining bursts
+of a failed read are issued and their data is discarded, and every beat of a
+failed write is sent. Section 5.5 gives the effect on the job.
 
 2.3 AXI4-Lite slave
 -------------------
 
-The slave has 32-bit addresses and data and decodes the low 12 bits. A write may
-present AW and W in either order or in the same cycle. The slave holds whichever
-arrives first and completes the write when both are present. It accepts one write
-and one read at a time. Byte strobes are honoured. A write to a read-only
-register is ignored and completes with OKAY. An access to an unmapped address,
-including the counters of an engine that the build does not have, completes
-with SLVERR, and a read of it returns zero.
+The slave has 32-bit addresses and data and decodes address bits [11:2] only.
+An access whose address has bits [1:0] set therefore goes to the word at its
+address with those bits cleared. A write may present AW and W in either order or
+in the same cycle. The slave holds whichever arrives first and completes the
+write when both are present. It accepts one write and one read at a time. Byte
+strobes are honoured. A write to a read-only register is ignored and completes
+with OKAY, and so does every other write that the register map ignores in whole
+or in part. An access to an unmapped address, including the counters of an
+engine that the build does not have, completes with SLVERR, and a read of it
+returns zero.
+
+A write is accepted in the cycle of the later of its AW and W handshakes, and a
+read in the cycle of its AR handshake. A write takes effect at the end of the
+cycle after the one in which it is accepted, and its B response is valid from
+the cycle after that. A read returns the values that the registers hold in the
+cycle after the one in which it is accepted. A read accepted in the same cycle
+as a write therefore returns the state before the write, also in other
+registers that the write changes, and a read accepted in any later cycle
+returns the state after it. A write acts on the state that a read accepted in
+the same cycle returns. Section 3.2 gives the timing of changes made by the
+block itself.
 
 2.4 Reset
 ---------
 
 The block has one reset domain. ``rst_ni`` is asserted asynchronously and must be
-deasserted synchronously to ``clk``. It must be asserted together with the reset of
-the AXI interconnect and of the register bus master, because a burst cut off by a
-reset is never resumed or completed. While ``rst_ni`` is low every AXI valid and
+deasserted synchronously to ``clk``, after it has been low for at least two
+rising edges of ``clk``. It must be asserted together with the reset of the AXI
+interconnect and of the register bus master, because a burst cut off by a reset
+is never resumed or completed. While ``rst_ni`` is low every AXI valid and
 ready output is low and every register holds its reset value. An access
 presented in the first cycle after ``rst_ni`` rises completes normally.
 
@@ -153,6 +201,8 @@ Offset Name          Access Reset       Fields
 0x020  ERR_STATUS    W1C    0x0         [0] CPL_WR, completion write failed;
                                         [7:4] DESC, descriptor read failed on ring 3 to 0
 0x024  ERR_ADDR      RO     0x0         Address of the failed completion record write
+0x028  VERSION       RO     0x00010000  [31:16] major release, [15:0] minor release.
+                                        Reads 1.0
 ====== ============= ====== =========== ==================================================
 
 Ring r (0 search sets, 1 PBCH, 2 UCI encode, 3 maintenance) has the registers below
@@ -193,16 +243,72 @@ Offset Name          Access Reset       Fields
 +0x00  ENG_BUSY      RO     0x0         Cycles with a job in decode
 +0x04  ENG_JOBS      RO     0x0         Decode jobs finished, LLR errors included
 +0x08  ENG_EARLY     RO     0x0         Decode jobs ended by early exit
++0x0C  ENG_MOVED     RO     0x0         Waiting jobs that left this engine for the other
+                                        (section 5.6), always 0 in the small build
 ====== ============= ====== =========== ==================================================
 
 BUILD reads 0x0008_2002 in the large build and 0x0008_0801 in the small build.
-RING_BASE, RING_SIZE, CPL_BASE and CPL_SIZE ignore writes while their ring is
-enabled. A RING_SIZE or CPL_SIZE write of 0 is taken as 1. RING_PROD may be
-written at any time. Between CONS and PROD there must never be more descriptors
-than the ring holds.
 
-3.2 Same-cycle outcomes
------------------------
+RING_BASE and RING_SIZE ignore writes while RING_CTRL.EN of their ring is set,
+and CPL_BASE and CPL_SIZE while CPL_CTRL.EN is set, whatever the values of
+CTRL.EN, STOPPED and ABORTING. A RING_SIZE or CPL_SIZE write of 0 is taken as 1
+and reads back as 1.
+
+RING_PROD may be written at any time, but software must only advance it. Between
+CONS and PROD there must never be more descriptors than the ring holds, and a
+write that moves RING_PROD back gives an undefined outcome, because the block
+may already have read the descriptors it takes back. In the same way CPL_PROD
+minus CPL_CONS must stay between 0 and the size of the completion ring, also
+when CPL_SIZE is changed while the ring is disabled. The outcome is undefined
+otherwise.
+
+STATUS.IDLE reads 0 while any descriptor has been read and not completed, while
+any completion record waits to be written, and while any ring has
+RING_STAT.ABORTING set.
+
+3.2 Timing and same-cycle outcomes
+----------------------------------
+
+The block changes registers on its own at fixed distances from events at the
+ports. These distances are listed in the table below, where n is the cycle of
+the event and a change is returned by reads accepted in the cycle given or in
+any later one (section 2.3). ``irq_o`` follows IRQ_STATUS and IRQ_ENABLE in the
+cycle after the one given, which is the first in which the register holds the
+new value.
+
+========================================== ==================================== ==================
+Event in cycle n                           Change                               Reads see it from
+========================================== ==================================== ==================
+Register write accepted                    The written register and every       n + 1
+                                           register that the write changes,
+                                           such as RING_STAT.ABORTING after
+                                           RING_CTRL.ABORT and RING_CONS after
+                                           an enable clear
+B with OKAY of a completion record write   CPL_PROD incremented, and            n + 1
+                                           IRQ_STATUS.CPL set when the count
+                                           reaches COAL_COUNT
+B with OKAY of the oldest unsignalled      IRQ_STATUS.CPL set by the timer      n + 1 + COAL_TIMER
+completion
+COAL_COUNT or COAL_TIMER write accepted    IRQ_STATUS.CPL set                   n + 2
+with a value that the count or the time
+waited has already reached
+B with SLVERR or DECERR of a completion    CPL_STAT.STOPPED, ERR_STATUS.CPL_WR, n + 1
+record write                               ERR_ADDR and IRQ_STATUS.ERR set
+Last R beat of a descriptor read that      ERR_STATUS.DESC, IRQ_STATUS.ERR and  n + 4 at the
+failed                                     RING_STAT.STOPPED set, RING_CONS set earliest
+                                           (section 5.5)
+B of the last completion record of an      ABORTING cleared, RING_STAT.STOPPED, n + 2
+abort, written after the wait of section   RING_STAT.ABORT_DONE and
+5.7                                        IRQ_STATUS.ABORT set
+ABORT write accepted, with no record to    As above                             n + 7
+write and no transfer of the ring
+outstanding
+========================================== ==================================== ==================
+
+A descriptor read error takes effect when the failed descriptor is reached in
+ring order, after every descriptor read before it on the same ring has been
+handed to its unit (section 5.1). It can therefore come later than the earliest
+cycle given.
 
 Requests that meet on one register or resource have the outcomes below.
 
@@ -210,14 +316,16 @@ Requests that meet on one register or resource have the outcomes below.
 Meeting                                         Outcome
 =============================================== ==================================================
 RING_PROD write and a descriptor fetch decision The fetch logic sees the new index from the next
-                                                cycle. Software cannot observe the order.
-IRQ_STATUS or ERR_STATUS write-one-to-clear and The bit stays set. The event is not lost.
-a hardware set of the same bit
+                                                cycle. Software cannot observe the order, except
+                                                through a FENCE (section 5.1).
+IRQ_STATUS, ERR_STATUS or RING_STAT.ABORT_DONE  The bit stays set. The event is not lost.
+write-one-to-clear and a hardware set of the
+same bit
 RING_STAT or CPL_STAT restart and a new error   The ring stays stopped.
 in the same cycle
 CPL_CONS write and a completion ring full check The check sees the new index from the next cycle.
-Read and write of one register, both accepted   The read returns the value before the write.
-in one cycle
+Read and write accepted in one cycle            The read returns the state before the write
+                                                (section 2.3).
 Counter read and increment in one cycle         The read returns the value before the increment.
 AW before W, W before AW, both together         The same write. B follows the later of the two.
 CTRL.EN or RING_CTRL.EN cleared with a fetch    The fetch completes and its descriptor is
@@ -226,6 +334,13 @@ in flight                                       processed. A fetch is in flight 
                                                 which the write is accepted. No descriptor AR
                                                 of the ring, or of any ring for CTRL.EN, is
                                                 raised later.
+CPL_CTRL.EN cleared with a completion record    The write completes, also when its AW is raised
+write started                                   after the clear, and CPL_PROD counts it on OKAY.
+                                                After SLVERR or DECERR the same record is
+                                                written first once the ring is enabled and
+                                                restarted, at the CPL_BASE that is then set. No
+                                                other record write starts while the ring is
+                                                disabled.
 RING_CTRL.ABORT write while RING_STAT.ABORTING  The second abort is ignored. The other fields
 is set                                          of the write are taken.
 RING_STAT restart (STOPPED written 1) while     Ignored. The ring stops when the abort ends.
@@ -233,6 +348,10 @@ RING_STAT.ABORTING is set
 RING_PROD write during an abort                 The index is taken. The descriptors it adds
                                                 are read after the ring is restarted.
 =============================================== ==================================================
+
+By the rule of section 2.3, a restart or an ABORT accepted in the last cycle in
+which RING_STAT.ABORTING reads 1 is ignored, and one accepted in the next cycle
+acts normally.
 
 4. Memory formats
 =================
@@ -284,8 +403,9 @@ A search-set descriptor completes with PARAM_ERR, and nothing is read or decoded
 when the candidate count is 0 or above 64, an address is not 16-byte aligned, no
 size is used, a size is above 140, or no RNTI is enabled.
 
-The PBCH descriptor (type 0x02) is laid out as in the table below. Word 3 has
-the layout of the search-set descriptor.
+The PBCH descriptor (type 0x02) is laid out as in the table below. Its list
+size code, EE_DIS and metric limit sit at the bit positions that they have in
+the search-set descriptor. Word 3 bits [7:0] are reserved.
 
 ====== ======== ==============================================================
 Word   Bits     Field
@@ -377,7 +497,7 @@ Word   Bits     Field
 1      [15:0]   Descriptor index (the free-running RING_CONS value at which
                 it was read)
 1      [17:16]  Ring
-1      [30]     COOKIE_VALID, the descriptor was read without error
+1      [30]     COOKIE_VALID, the cookie field holds the descriptor's cookie
 1      [31]     Phase, the inverse of bit CPL_SIZE of CPL_PROD at the write
 2      [7:0]    Status
 2      [31:16]  Result count, hit records written by a search set
@@ -385,10 +505,16 @@ Word   Bits     Field
 3      [23:16]  Failing candidate index, 0xFF when none
 ====== ======== ==============================================================
 
+COOKIE_VALID is 1 when the descriptor was read without error. It is 0 for a
+descriptor whose read failed, for one whose read was still in flight when its
+ring was aborted, and for one that completed without being read (section 5.7).
+
 The result count is the number of hit records written for a search set, 1 for
 a PBCH job whose record has HIT set (also when its record write failed) and 0
-otherwise. The skipped count is 0
-and the failing index 0xFF for every job that is not a search set.
+otherwise. The skipped count of a search set is that of section 5.4, and its
+failing index is 0xFF except after an LLR read error (section 5.5). Every other
+record, and every PARAM_ERR, DESC_ERR and ABORTED record, has skipped count 0
+and failing index 0xFF.
 
 The status codes are listed in the table below.
 
@@ -446,10 +572,31 @@ g_(E-1) are written as 0, and no byte after it is written.
 
 A ring is active when CTRL.EN and its RING_CTRL.EN are set and RING_STAT.STOPPED
 is clear. The block reads the descriptor at RING_CONS of an active ring when
-RING_PROD differs from RING_CONS and the ring has room in the job tracker, and
-then increments RING_CONS. Up to two descriptors per ring are read ahead of
-their jobs starting. Among the rings with a descriptor to read, the highest
-PRIO is served first, and rings of equal PRIO are served round robin.
+RING_PROD differs from RING_CONS and the ring has room in its job tracker, and
+then increments RING_CONS. A descriptor holds its tracker entry from the
+decision to read it until its completion record has its write response. Read
+descriptors wait in two prefetch slots per ring and are handed to their units in
+ring order. The limits per ring are listed in the table below.
+
+=============================================== ==========
+Item                                            Per ring
+=============================================== ==========
+Descriptors read and not completed              4
+Descriptors read and not yet handed to a unit   2
+=============================================== ==========
+
+A search set is handed over when the search unit takes it, and the search unit
+holds two sets at a time. A PBCH job is handed over when it takes a reorder-window entry
+(section 5.6), and a UCI job when the encoder takes it. A NOP, a FENCE and a
+descriptor that completes with PARAM_ERR are handled when they reach the head of
+the prefetch slots. A descriptor that waits for its unit holds back the
+descriptors behind it on the same ring.
+
+Among the rings with a descriptor to read, the highest PRIO is served first.
+Rings of equal PRIO are served round robin, so a ring that keeps a descriptor to
+read and room for it is passed over at most three times by rings of equal PRIO.
+Apart from this bound the order among rings of equal PRIO is free at the ports,
+because room in the tracker depends on the units.
 
 RING_CONS counts a descriptor read when the block decides to read it, a few
 cycles before its AR is raised. When a write clears CTRL.EN or RING_CTRL.EN or
@@ -459,23 +606,30 @@ RING_CONS steps back by their number, at most two, so a read of RING_CONS can
 see it fall. After an enable clear these descriptors are read once the ring is
 active again. After an abort they complete as never read (section 5.7).
 
-Every descriptor that is read becomes exactly one job. The jobs of one ring
-complete in ring order. The jobs of different rings complete in any order.
+Every descriptor index of a ring completes exactly once, and the completions of
+one ring are written in ring order. When a descriptor read fails, the reads of
+later descriptors of the ring that are already under way are discarded
+(section 5.5), and those descriptors are read again after the restart. The jobs
+of different rings complete in any order.
 
-A NOP completes with OK. A FENCE records RING_PROD of rings 0 to 2 when the
-block issues the read of its descriptor, and completes once each of those rings has written the completion records
-of every descriptor below its recorded index. A FENCE therefore waits for
-descriptors that were posted before it but not yet read, also on a disabled or
-stopped ring.
+A NOP completes with OK. A FENCE records RING_PROD of rings 0 to 2 in the cycle
+in which the block decides to read its descriptor, and a RING_PROD write that
+takes effect in that cycle is not seen. When the read is cancelled and decided
+again, the FENCE records the indices again. It completes with OK once each of
+those rings has written the completion records of every descriptor below its
+recorded index. A FENCE therefore waits for descriptors that were posted before
+it but not yet read, also on a disabled or stopped ring.
 
 5.2 Completion ring
 -------------------
 
 A job completes by writing its completion record. The record of a search set is
-written only after every hit record of the set has its write response. CPL_PROD
-is incremented after the record's own write response. When CPL_PROD minus
-CPL_CONS equals the ring size, or the completion ring is disabled or stopped,
-completions wait and the block stalls behind them with nothing lost.
+written only after every hit record of the set has its write response. At most
+one completion record write is outstanding, so the AW of a record follows the B
+of the one before it. CPL_PROD is incremented after the record's own write
+response. When CPL_PROD minus CPL_CONS equals the ring size, or the completion
+ring is disabled or stopped, completions wait and the block stalls behind them
+with nothing lost.
 
 A completion record write that ends in SLVERR or DECERR sets CPL_STAT.STOPPED,
 ERR_STATUS.CPL_WR and IRQ_STATUS.ERR, and ERR_ADDR records its address. The
@@ -484,12 +638,17 @@ record is written again after software restarts the ring.
 5.3 Interrupt
 -------------
 
-``irq_o`` is the OR of IRQ_STATUS and IRQ_ENABLE bit by bit. IRQ_STATUS.CPL is set
-when the number of completions written since it was last set reaches COAL_COUNT,
-or when COAL_TIMER cycles have passed since CPL_PROD was incremented for the
-oldest of those completions.
-Setting CPL restarts both the count and the timer. IRQ_STATUS.ERR is set at once
-by a descriptor read error or a completion write error.
+``irq_o`` is high when any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+IRQ_STATUS.CPL is set when the number of completions written since the count
+last restarted is at least COAL_COUNT, or when at least COAL_TIMER cycles have
+passed since CPL_PROD was incremented for the oldest of those completions. Both
+conditions are evaluated in every cycle. A write that lowers COAL_COUNT or
+COAL_TIMER to a value that the count or the time waited has already reached
+therefore sets CPL at once, and so does a write of COAL_TIMER from 0 while a
+completion waits. The count and the timer restart whenever CPL is set by either
+condition, also when the bit is already set. IRQ_STATUS.ERR is set by a
+descriptor read error or a completion record write error, and IRQ_STATUS.ABORT
+when an abort ends. Section 3.2 gives the cycles of these changes.
 
 5.4 Search sets
 ---------------
@@ -505,10 +664,11 @@ set is a duplicate. It is neither decoded nor counted as skipped, also when the
 earlier job was skipped, and its result is the earlier job's, so a hit is
 reported once, at the earlier job.
 
-Hit records are written in expansion order. When a set has more hits than its
-capacity, the first hits fill the buffer, the rest are dropped, and the set
-completes with OVERFLOW. The result count is the number of hit records written,
-including any whose write failed.
+Hit records are written in expansion order. A hit record write that fails does
+not stop the set, and every later hit record is still written. When a set has
+more hits than its capacity, the first hits fill the buffer, the rest are
+dropped, and the set completes with OVERFLOW. The result count is the number of
+hit records written, including any whose write failed.
 
 5.5 Errors
 ----------
@@ -519,17 +679,22 @@ The outcomes of errors are listed in the table below.
 Event                           Outcome
 =============================== ========================================================
 Descriptor field out of range   PARAM_ERR, nothing is read or decoded
-Descriptor read error           DESC_ERR with COOKIE_VALID 0, ERR_STATUS.DESC and
+Descriptor read error           When the descriptor is reached in ring order,
+                                DESC_ERR with COOKIE_VALID 0, ERR_STATUS.DESC and
                                 IRQ_STATUS.ERR set, RING_STAT.STOPPED set. Descriptors
                                 of that ring already being read are discarded and
                                 RING_CONS is set to the failed index plus 1
 Candidate table read error      READ_ERR, result count 0, skipped count 0, failing
-                                index 0xFF
+                                index 0xFF. The whole table is read before the first
+                                job of the set is expanded, so the set reads no LLR
+                                and writes no hit record
 LLR read error                  See below for a search set. A PBCH job completes with
                                 READ_ERR and writes no result record
-Hit record write error          WRITE_ERR once the set's jobs are done
+Hit record write error          WRITE_ERR once the set's jobs are done, with the
+                                result count and skipped count of the whole set
 PBCH result write error         WRITE_ERR
-UCI payload read error          READ_ERR, no coded bit is written
+UCI payload read error          READ_ERR. The whole payload is read before the first
+                                coded-bit write, so no coded bit is written
 Coded-bit write error           WRITE_ERR after every write of the job has its
                                 response. Other bytes of the output may be written
 Completion record write error   Section 5.2
@@ -548,17 +713,18 @@ before OVERFLOW.
 -----------------------------
 
 Search-set jobs and PBCH jobs share one decode queue and one reorder window of
-16 jobs. The window keeps the result of each of its entries, payload included,
+32 jobs. The window keeps the result of each of its entries, payload included,
 so no job waits for another to be dispatched. A search-set job enters the queue
 when it is expanded (section 5.4). Skipped and duplicate jobs are never
 decoded, so they take a window entry but never wait for dispatch. A PBCH
 descriptor becomes one decode job (section 6.7). It takes a free window entry
-ahead of the search-set expansion, and at most four PBCH jobs are open, so the
-PBCH ring is never held out by search sets and cannot starve them. Jobs retire in the order in which they entered the
-queue, whatever the order in which they are decoded. Hit records are written
-when their jobs retire, in expansion order (section 5.4). A PBCH result record
-is written when its job retires, and the completion follows its write
-response.
+ahead of the search-set expansion and holds it until it retires. The PBCH ring
+holds at most four entries, one for each descriptor in its tracker
+(section 5.1), so it is never held out by search sets and cannot starve them.
+Jobs retire in the order in which they entered the queue, whatever the order in
+which they are decoded. Hit records are written when their jobs retire, in
+expansion order (section 5.4). A PBCH result record is written when its job
+retires, and the completion follows its write response.
 
 A job is dispatched when rate recovery takes it. Rate recovery then reads the
 job's LLRs into a buffer of its own and recovers them there, before any engine
@@ -567,9 +733,10 @@ slot is given to the job. The buffers are listed in the table below.
 ============================= ============= =============
 Item                          Large build   Small build
 ============================= ============= =============
-LLR buffers (B)               5             3
-Expanded search jobs waiting  8             8
-for dispatch, at most
+LLR buffers (B)               7             3
+Expanded search jobs waiting  32            32
+for dispatch, at most (the
+whole window)
 ============================= ============= =============
 
 Dispatched jobs are given engine slots in the order of dispatch, each as soon
@@ -577,7 +744,68 @@ as a slot is free. The slot goes to an idle engine if there is one, otherwise
 to the engine with fewer occupied slots, otherwise to the engine whose decode
 is predicted to end first. The job's construction starts when it gets its slot,
 and its LLRs are written from the buffer into the slot at the same time. The
-slot is ready when both are complete.
+slot is loaded when both are complete. In the small build the buffer is freed
+when the last LLR row reaches the slot. In the large build it is held until the
+engine takes the job for decoding, so that the job can move.
+
+In the large build a job that waits in a loaded slot while its engine decodes
+another job moves to the other engine in any cycle in which all of the
+conditions below hold.
+
+* The other engine decodes nothing, has no job in either slot and holds no
+  result that the search unit has not taken.
+* No dispatched job is waiting for a slot.
+* The decoding engine's predicted rest of its decode, from N and K, is above
+  128 cycles. At N 512 the prediction exceeds the full decode by about 65 to
+  80 cycles, and a move costs a reload of up to about 60 cycles.
+* The job's ring is not aborting.
+
+The job leaves its slot in that cycle and is given a slot of the idle engine as
+a dispatched job would be. Its construction runs again, and its LLRs are
+written again from its buffer. At most one job moves in a cycle. A moved job is
+decoded exactly once, on the engine that takes it, and is counted there in
+ENG_BUSY, ENG_JOBS and ENG_EARLY. ENG_MOVED of the engine that it left counts
+the move. A job can move again, back, only after the engine that took it has
+started another job ahead of it.
+
+When and whether a job moves depends on engine and bus timing and is free at
+the ports. The checks below hold there.
+
+* ENG_MOVED reads 0 in the small build (section 3.1).
+* A move never changes a record.
+* Every job reads its LLRs from memory once, also when it moves.
+* The sums of ENG_JOBS and ENG_EARLY over the engines are those of section 6.6,
+  within its bounds after an LLR error.
+
+The move meets other events in the outcomes below.
+
+=============================================== ==================================================
+Meeting                                         Outcome
+=============================================== ==================================================
+Start of the waiting job                        Cannot meet a move. An engine starts a job only
+                                                when it decodes nothing, and a job moves only
+                                                while its engine decodes another
+End of the decode beside the waiting job        The job moves if the conditions hold in that
+                                                cycle, which can happen only when the decode
+                                                ends before its predicted length, as after an
+                                                early exit. The engine it left is then idle.
+                                                Otherwise the job starts on its own engine
+Abort of the waiting job's ring                 The job does not move. In the cycle after a
+                                                move, an abort finds the job in the new slot,
+                                                which is dropped as any slot being loaded
+                                                (section 5.7)
+Abort of the decoding job's ring                The decoding job stops (section 5.7). The
+                                                waiting job does not move in that cycle, because
+                                                its engine then decodes nothing
+Result of either engine                         Independent of the move
+LLR read error of the waiting job               The job can move. It returns its LLR error from
+                                                the engine that takes it, without decoding
+LLR read error of another job of the set        The error is applied in expansion order as
+                                                before. A moved job of the set that comes after
+                                                the failing job is decoded and its result is
+                                                discarded
+Reset                                           Every slot, buffer and move is cleared
+=============================================== ==================================================
 
 The dispatch order follows the rules below.
 
@@ -612,18 +840,28 @@ so a slot given while the other engine's construction runs waits for it too
 (up to about 102 cycles at N 512), and one given behind an encode construction
 waits up to 127 cycles more. Rate recovery, in turn, must keep up with the mean
 rate of both engines. A buffer is held for L + ceil(E / 16) + N / 16 + 10
-cycles at a read latency of L cycles, so B buffers give one job every
-(L + ceil(E / 16) + N / 16 + 10) / B cycles, as long as the eight read bursts
-of the AXI master allow B reads in flight. At L of 150 that is one job every 35
+cycles at a read latency of L cycles, so F feed buffers give one job every
+(L + ceil(E / 16) + N / 16 + 10) / F cycles, as long as the eight read bursts
+of the AXI master allow F reads in flight. F is B less the buffers held by
+jobs waiting in loaded slots in the large build, one beside each decoding
+engine, so F is five in the large build and three in the small build.
+At L of 150 and F of five that is one job every 35
 cycles at E 108 and 38 at E 216, and one every about 55 at E 432, where a read
 takes two bursts and four reads fill the eight. Two engines need one job every
 about 65 cycles while both decode noise-only N 128 candidates (about 130
 cycles each) and one every about 110 cycles over the P3 mix. A third slot per
 engine would hold 7,168 bits of roles, interleaver and channel LLRs, 14,336
 bits in the large build, and would still need at least three buffers of
-4,096 bits in rate recovery to keep three reads in flight at L of 150. The
-five buffers hold 20,480 bits against 26,624 for that choice, and the two
-buffers added to the former three hold 8,192 bits, so the buffers were chosen.
+4,096 bits in rate recovery to keep three reads in flight at L of 150, so five
+buffers (20,480 bits against 26,624) were chosen for the feed. In the large
+build a buffer is also held from the end of its read-out until its job starts,
+so that a waiting job can move, which takes one buffer beside each decoding
+engine and up to two per engine while an engine waits to start. The large
+build therefore has seven buffers (28,672 bits). Five and six were compared
+with the busy tests of ``make regress`` (``perf_busy`` and
+``perf_busy_lat150``, seeds 2 to 21) at a move limit of 64 cycles. Five missed
+92% in 21 of 80 figures. Six missed it once (91.9%), and its
+aggregation-level figures were about 4 points below those of seven.
 
 A UCI descriptor becomes one encode job (section 7). The block encodes one or two
 code blocks and writes the coded bits, and the completion follows the last write
@@ -633,31 +871,45 @@ response. Encode jobs use neither the engines nor the decode queue.
 --------------
 
 Writing 1 to RING_CTRL.ABORT starts an abort of the ring and sets
-RING_STAT.ABORTING. No descriptor AR of the ring is raised later than the cycle
-after the one in which the write is accepted. An AR raised by then is held until
-it is accepted, as AXI requires, and is a descriptor read in flight (table
-below). The block removes
-every job of the ring from the search unit, the decode queue, rate recovery,
-construction, the engines and the encoder, and an engine decoding such a job
-stops at once. The block then waits until every AXI read and write that it has
+RING_STAT.ABORTING. The first cycle of the abort is the first in which
+RING_STAT.ABORTING is set, the second after the one in which the write is
+accepted. No descriptor AR of the ring is raised later than the cycle after the
+one in which the write is accepted. An AR raised by then is held until it is
+accepted, as AXI requires, and is a descriptor read in flight (table below).
+The block removes every job of the ring from the search unit, the decode queue,
+rate recovery, construction, the engines and the encoder, and an engine decoding
+such a job stops at once. From the first cycle of the abort no new request is
+formed for a job of the ring. Requests formed before it, at most three for each
+AXI client of the master (section 2.2), are still sent whole with all of their
+bursts, and their responses are awaited like those of any other transfer.
+Apart from these, the only writes of the ring are the completion records of
+the abort. The block then waits until every AXI read and write that it has
 issued for a job of the ring has its response, so that no late data reaches a
 freed slot or a buffer that software reuses.
 
-After that the block completes, in ring order, every job of the ring that has
-not completed, with ABORTED. Then it completes every descriptor from RING_CONS up
-to the RING_PROD value at the ABORT write, without reading it, with ABORTED and
-COOKIE_VALID 0, and RING_CONS advances by one with each of these records. A job
-whose result reached the job tracker before the ABORT write completes with its
-own status, and one whose result arrives in the cycle of the write may complete
-with its own status or with ABORTED. A job whose descriptor read completed
-without error before the ABORT write completes with COOKIE_VALID 1 and its
-cookie. When the last R beat of the descriptor is taken in the cycle in which
-the ABORT write is accepted on the register port (the later of its AW and W
-handshakes), the outcome is free: the job
-completes with COOKIE_VALID 1 and its cookie, or with COOKIE_VALID 0. An aborted record has result count 0, skipped count 0 and failing index
-0xFF. Hit records, PBCH results and coded bits of the ring whose writes were
-issued before the abort may be in memory, and one whose write had started may
-hold any value. None is written after the ABORTED record of its job.
+The records of the abort are those of every descriptor of the ring that had not
+completed at the ABORT write, up to the RING_PROD value at the write. After the
+wait the block completes, in ring order, every job of the ring that has not
+completed, with ABORTED. Then it completes every descriptor from RING_CONS up to
+the RING_PROD value at the ABORT write, without reading it, with ABORTED and
+COOKIE_VALID 0, and RING_CONS advances by one with each of these records. An
+ABORTED record has result count 0, skipped count 0 and failing index 0xFF.
+
+Which jobs complete with ABORTED depends on engine and bus timing. The rules
+below hold at the ports, and the outcome is free within them.
+
+* A job whose completion record AW was raised before the ABORT write was
+  accepted completes with its own status.
+* Every other job that had not completed may complete with its own status or
+  with ABORTED.
+* A job whose descriptor read ended without error before the ABORT write was
+  accepted completes with COOKIE_VALID 1 and its cookie. When the last R beat
+  of the descriptor is taken in the cycle in which the write is accepted, the
+  job completes with COOKIE_VALID 1 and its cookie or with COOKIE_VALID 0.
+
+Hit records, PBCH results and coded bits of the ring whose writes were issued
+before the abort may be in memory, and one whose write had started may hold any
+value. None is written after the ABORTED record of its job.
 
 An engine stops a job of the aborted ring at once. ENG_BUSY counts the cycles
 the job spent in decode, and ENG_JOBS and ENG_EARLY do not count it.
@@ -688,10 +940,12 @@ the aborted ring's outstanding AXI transfers therefore slows the other ring only
 through LLR reads issued before the abort, because later LLR reads of either
 ring return behind them on the same AXI ID.
 
-When the last ABORTED record has been written, ABORTING clears and
-RING_STAT.STOPPED, RING_STAT.ABORT_DONE and IRQ_STATUS.ABORT are set. The ring
-stays stopped until software writes 1 to RING_STAT.STOPPED. Jobs of the other
-rings proceed throughout.
+The abort ends in the first cycle in which the wait is over and every record of
+the abort has its write response, also when the last record carries a job's own
+status or when there is no record at all. ABORTING then clears, and
+RING_STAT.STOPPED, RING_STAT.ABORT_DONE and IRQ_STATUS.ABORT are set
+(section 3.2). The ring stays stopped until software writes 1 to
+RING_STAT.STOPPED. Jobs of the other rings proceed throughout.
 
 The outcomes of an abort that meets other events are listed in the table below.
 
@@ -701,8 +955,15 @@ Meeting                                         Outcome
 Abort of an idle ring                           ABORTED records for any descriptors between
                                                 RING_CONS and RING_PROD, then abort-done
 Abort of a disabled or stopped ring             The same. The records are written
-Descriptor read in flight, with or without an   The job completes with ABORTED and COOKIE_VALID 0.
-error                                           No descriptor error is reported
+Descriptor read in flight (last R beat taken    The job completes with ABORTED and COOKIE_VALID 0.
+after the cycle in which the ABORT write is     No descriptor error is reported
+accepted), with or without an error
+Descriptor read that ended with an error in or  Free. The job completes with DESC_ERR and the
+before the cycle in which the ABORT write is    flags of section 5.5 if its error took effect
+accepted                                        before the first cycle of the abort, and
+                                                otherwise with ABORTED and COOKIE_VALID 0, and
+                                                no descriptor error is reported. An error takes
+                                                effect in ring order (section 3.2)
 Second ABORT write during an abort              Ignored (section 3.2)
 RING_PROD or RING_CTRL write during an abort    Taken. RING_PROD is not sampled again
                                                 (section 3.2)
@@ -837,15 +1098,21 @@ also when its decode had finished. For a decode that ends
 close to the ABORT write, whether the result is taken first depends on engine
 timing, so whether it is counted is free.
 
+ENG_BUSY counts the cycles in which the engine decodes. The decode time of a job
+is not specified, so the value of ENG_BUSY is free at the ports, and so is its
+split between the engines. It grows only while a decode runs, and a job whose
+LLR read failed adds no cycle to it.
+
 After an LLR read error in a search set, the jobs of the set that come after
 the failing job in expansion order and were already dispatched when its result
 reached the search unit are decoded, with early exit as set, and counted,
 although their results are discarded (section 5.5). Later jobs of the set that
 were not yet dispatched are neither dispatched nor counted. The sum of ENG_JOBS
-over such a set is therefore at least the number of decoded jobs up to and
-including the failing one, and at most the number of jobs of the set that are
-neither skipped nor duplicates. Within these bounds the sums of ENG_JOBS and
-ENG_EARLY over such a set depend on engine and bus timing and are free.
+over such a set is therefore at least the number of jobs up to and including
+the failing one that are neither skipped nor duplicates, and at most the number
+of jobs of the set that are neither skipped nor duplicates. Within these bounds
+the sums of ENG_JOBS and ENG_EARLY over such a set depend on engine and bus
+timing and are free.
 
 The metric limit is a driver setting for an operating point. The LLR scale is
 the factor from the channel LLR to the 6-bit input LLR before rounding. Three
@@ -975,9 +1242,10 @@ n_PC^wm = 0 otherwise. For A of 20 and above, n_PC = 0.
 Each block is encoded by 38.212 clause 5.3.1 with n_max = 10 and I_IL = 0, so
 that N is from 32 to 1,024 and the bits c_0 to c_(K_r - 1) occupy the
 information positions in increasing index order. N and the rate-matching mode
-follow section 6.1 with n_max = 10. The parity-check positions and values
-follow 38.212 clause 5.3.1.2, with the five-bit cyclic register. The code
-word is d = u G_N as in section 6.3.
+follow section 6.1 with K = K_r, the parity-check bits excluded, and
+n_max = 10. The parity-check positions and values follow 38.212 clause 5.3.1.2,
+with the five-bit cyclic register. The code word is d = u G_N as in
+section 6.3.
 
 7.3 Rate matching and output
 ----------------------------
@@ -1001,10 +1269,11 @@ because bank (row + column) mod 32 receives whole diagonals, and at E = 8,128
 ---------------
 
 The encoder takes one payload read, one construction per block and the coded-bit
-writes, and overlaps the next block's fetch, CRC, construction and transform
-with the drain of the previous block. With an idle construction unit, read data
-L_r cycles after the request and write responses L_w cycles after the last beat,
-a job takes about
+writes. The whole payload is read before the first block starts, and the
+encoder overlaps the next block's fetch from its payload store, CRC,
+construction and transform with the drain of the previous block. With an idle
+construction unit, read data L_r cycles after the request and write responses
+L_w cycles after the last beat, a job takes about
 
   7 + max(T_c, F) + (C - 1) (T_c + 3) + 6 + 2 N / 32 + C (W + R + 3) + L_w + 15
 

@@ -32,9 +32,9 @@ package shm_pkg;
       e_max:         8192,
       read_bursts:   8,
       write_bursts:  8,
-      reorder_depth: 16,
+      reorder_depth: 32,
       ring_jobs:     4,
-      llr_buffers:   5
+      llr_buffers:   7
   };
 
   localparam shm_cfg_t SHM_CFG_SMALL = '{
@@ -46,7 +46,7 @@ package shm_pkg;
       e_max:         8192,
       read_bursts:   8,
       write_bursts:  8,
-      reorder_depth: 16,
+      reorder_depth: 32,
       ring_jobs:     4,
       llr_buffers:   3
   };
@@ -100,8 +100,8 @@ package shm_pkg;
   localparam int unsigned SHM_UCI_A_MAX   = 1706;
   localparam int unsigned SHM_ENC_WORD_W  = 32;   // encoder datapath width
 
-  localparam int unsigned SHM_WIN_DEPTH   = 16;
-  localparam int unsigned SHM_WIN_W       = 4;
+  localparam int unsigned SHM_WIN_DEPTH   = 32;   // deepest reorder window of a build
+  localparam int unsigned SHM_WIN_W       = 5;
 
   localparam int unsigned SHM_RINGS       = 4;
   localparam int unsigned SHM_RING_W      = 2;
@@ -273,11 +273,15 @@ package shm_pkg;
     logic [SHM_CYC_W-1:0]   cycles;
   } shm_dec_result_t;
 
-  // engine state seen by dispatch and the counters
+  // engine state seen by dispatch, rate recovery and the counters
   typedef struct packed {
     logic [SHM_SLOTS-1:0]   slot_free;
     logic                   active;
     logic [SHM_CYC_W-1:0]   remaining;
+    logic                   movable;     // decoding, with a loaded job waiting beside it
+    logic                   wait_slot;   // slot of that waiting job
+    logic [SHM_SLOTS-1:0]   taken;       // slot whose job the engine took last cycle
+    logic                   moved;       // a waiting job left last cycle
     logic                   job_done;
     logic                   early_exit;
   } shm_eng_status_t;
@@ -336,6 +340,14 @@ package shm_pkg;
     logic [SHM_ENG_W-1:0]   engine;
     logic                   slot;
   } shm_rrec_bind_t;
+
+  // A loaded job waiting beside a decode leaves its slot for a slot of the
+  // idle engine. Its LLRs are read out again from the buffer that holds
+  // them until the job starts.
+  typedef struct packed {
+    shm_rrec_bind_t         from;
+    shm_rrec_bind_t         to;
+  } shm_rrec_move_t;
 
   // channel LLR row into a slot, natural order
   typedef struct packed {

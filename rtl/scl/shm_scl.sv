@@ -22,6 +22,7 @@ module shm_scl
     input  logic                            res_ready_i,
     output shm_dec_result_t                 res_o,
     output shm_eng_status_t                 status_o,
+    input  logic                            move_valid_i,
     input  logic            [SHM_RINGS-1:0] abort_i,
     output logic            [SHM_RINGS-1:0] busy_o
 );
@@ -104,6 +105,7 @@ module shm_scl
   logic                         early;
   logic                         hold_full;
   logic                         start_q;
+  logic         [SHM_SLOTS-1:0] taken_q;
   logic                         pick;
   logic                         pick_slot;
   logic         [SHM_SLOTS-1:0] aborted;
@@ -130,6 +132,16 @@ module shm_scl
   assign kill     = slot_ready & aborted;
   assign stop     = kill[active_slot_q];
 
+  // A loaded job beside the decode may leave for the other engine. The
+  // engine starts nothing while it decodes, so the job cannot start in the
+  // cycle in which it leaves.
+  logic wait_slot;
+  logic movable;
+  logic moved_q;
+
+  assign wait_slot = !active_slot_q;
+  assign movable   = busy && !stop && eligible[wait_slot];
+
   // The older slot goes first when both are ready. A job starts only while
   // the result buffer has room for its result.
   always_comb begin
@@ -150,8 +162,12 @@ module shm_scl
       older_q       <= 1'b0;
       active_slot_q <= 1'b0;
       start_q       <= 1'b0;
+      taken_q       <= '0;
+      moved_q       <= 1'b0;
     end else begin
       start_q <= pick && !llr_err[pick_slot];
+      taken_q <= pick ? SHM_SLOTS'(1) << pick_slot : '0;
+      moved_q <= move_valid_i;
       if (pick) begin
         active_slot_q <= pick_slot;
       end
@@ -463,6 +479,9 @@ module shm_scl
   // the slot is free as soon as its result is in the buffer
   always_comb begin
     release_slot = kill;
+    if (move_valid_i) begin
+      release_slot[wait_slot] = 1'b1;
+    end
     if (done) begin
       release_slot[active_slot_q] = 1'b1;
     end
@@ -541,6 +560,10 @@ module shm_scl
   assign status_o.slot_free  = ~occupied;
   assign status_o.active     = busy;
   assign status_o.remaining  = remaining_q;
+  assign status_o.movable    = movable;
+  assign status_o.wait_slot  = wait_slot;
+  assign status_o.taken      = taken_q;
+  assign status_o.moved      = moved_q;
   assign status_o.job_done   = counted;
   assign status_o.early_exit = counted && res_o.early_exit;
 
@@ -568,6 +591,14 @@ module shm_scl
 
   stopped_decode_idle :
   assert property (@(posedge clk) disable iff (!rst_ni) stop && busy |=> !busy);
+
+  move_of_movable :
+  assert property (@(posedge clk) disable iff (!rst_ni) move_valid_i |-> movable);
+
+  // a job that left is never started here
+  moved_not_started :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      move_valid_i |=> !occupied[$past(wait_slot)] && !start_q);
 
   no_hit_after_early_exit :
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -18,6 +18,9 @@ module shm_rrec
     input  logic                            bind_valid_i,
     output logic                            bind_ready_o,
     input  shm_rrec_bind_t                  bind_i,
+    input  logic                            move_valid_i,
+    input  shm_rrec_move_t                  move_i,
+    input  logic            [SHM_SLOTS-1:0] taken_i        [CFG.num_engines],
     output logic                            llr_rd_req_valid_o,
     input  logic                            llr_rd_req_ready_i,
     output shm_dma_rd_req_t                 llr_rd_req_o,
@@ -32,6 +35,10 @@ module shm_rrec
   localparam int unsigned Buffers = CFG.llr_buffers;
   localparam int unsigned BufW = $clog2(Buffers);
   localparam int unsigned FlightDepth = 1 << BufW;
+  localparam int unsigned NE = CFG.num_engines;
+  // With two engines a waiting job can move, so its buffer is held until
+  // the job starts.
+  localparam bit Hold = NE > 1;
 
   // Buffers are named by one-hot sets, so that no select can address a
   // buffer past the last one whatever the count.
@@ -80,7 +87,9 @@ module shm_rrec
 
   // A buffer is taken by a prefetch, fetched and filled at once, bound to a
   // slot later and read out only when both are done. Reads, binds and
-  // read-outs follow the order in which the buffers were taken.
+  // read-outs follow the order in which the buffers were taken. A held
+  // buffer has been read out and keeps its LLRs until its job starts, so a
+  // move only rebinds it and reads it out again.
   shm_rrec_req_t           job_q         [Buffers];
   shm_rrec_bind_t          slot_q        [Buffers];
   buf_set_t                used_q;
@@ -90,6 +99,7 @@ module shm_rrec
   buf_set_t                bound_q;
   buf_set_t                drop_q;
   buf_set_t                kill_q;
+  buf_set_t                held_q;
   age_t                    older_q;
   buf_set_t                write_buf_q;
   buf_set_t                read_buf_q;
@@ -110,6 +120,10 @@ module shm_rrec
   buf_set_t                returned;
   buf_set_t                release_buf;
   buf_set_t                read_sel;
+  buf_set_t                move_sel;
+  buf_set_t                started;
+  buf_set_t                release_held;
+  buf_set_t                hold_now;
   logic                    accept;
   logic                    accept_live;
   logic                    bind_take;
@@ -167,8 +181,24 @@ module shm_rrec
   assign release_buf  = used_q & ~bound_q & (drop_q | dropping) & returned;
 
   // read-out
-  assign read_sel     = first_of(used_q & bound_q, older_q);
+  assign read_sel     = first_of(used_q & bound_q & ~held_q, older_q);
   assign read_start   = !reading_q && |(read_sel & full_q);
+
+  // hold until start, or until the ring aborts and the engine drops the slot
+  always_comb begin
+    for (int b = 0; b < Buffers; b++) begin
+      move_sel[b] = move_valid_i && held_q[b] && (slot_q[b] == move_i.from);
+      started[b]  = 1'b0;
+      for (int e = 0; e < NE; e++) begin
+        if (slot_q[b].engine == SHM_ENG_W'(e) && taken_i[e][slot_q[b].slot]) begin
+          started[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign release_held = held_q & (started | aborting | kill_q);
+  assign hold_now     = (Hold && read_done) ? read_buf_q & ~kill_q : '0;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < Buffers; b++) begin
@@ -177,6 +207,8 @@ module shm_rrec
       end
       if ((bind_take && bind_sel[b]) || (bind_new && alloc[b])) begin
         slot_q[b] <= bind_i;
+      end else if (move_sel[b]) begin
+        slot_q[b] <= move_i.to;
       end
     end
   end
@@ -190,6 +222,7 @@ module shm_rrec
       bound_q       <= '0;
       drop_q        <= '0;
       kill_q        <= '0;
+      held_q        <= '0;
       older_q       <= '0;
       write_buf_q   <= '0;
       read_buf_q    <= '0;
@@ -206,6 +239,7 @@ module shm_rrec
           bound_q[b] <= bind_new;
           drop_q[b]  <= abort_i[req_i.ring];
           kill_q[b]  <= 1'b0;
+          held_q[b]  <= 1'b0;
           older_q[b] <= used_q;
         end else begin
           if (accept) begin
@@ -235,8 +269,16 @@ module shm_rrec
           if (read_start && read_sel[b]) begin
             full_q[b] <= 1'b0;
           end
-          if ((read_done && read_buf_q[b]) || release_buf[b]) begin
+          if (hold_now[b]) begin
+            held_q[b] <= 1'b1;
+          end
+          if (move_sel[b]) begin
+            held_q[b] <= 1'b0;
+            full_q[b] <= 1'b1;
+          end
+          if ((read_done && read_buf_q[b] && !hold_now[b]) || release_buf[b] || release_held[b]) begin
             used_q[b] <= 1'b0;
+            held_q[b] <= 1'b0;
           end
         end
       end
@@ -582,6 +624,38 @@ module shm_rrec
   freed_after_read :
   assert property (@(posedge clk) disable iff (!rst_ni)
       (release_buf & in_flight_q & ~(fill_done ? write_buf_q : '0)) == '0);
+
+  // a move and a start each find the one held buffer of their slot
+  move_of_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) move_valid_i |-> $onehot(move_sel));
+
+  if (!Hold) begin : g_no_move_check
+    no_move_with_one_engine :
+    assert property (@(posedge clk) disable iff (!rst_ni) !move_valid_i);
+  end
+
+  for (genvar e = 0; e < NE; e++) begin : g_taken_check
+    for (genvar s = 0; s < SHM_SLOTS; s++) begin : g_slot
+      buf_set_t of_slot;
+
+      always_comb begin
+        for (int b = 0; b < Buffers; b++) begin
+          of_slot[b] = held_q[b] && slot_q[b].engine == SHM_ENG_W'(e) && slot_q[b].slot == 1'(s);
+        end
+      end
+
+      one_held_per_slot :
+      assert property (@(posedge clk) disable iff (!rst_ni) $onehot0(of_slot));
+
+      start_of_held :
+      assert property (@(posedge clk) disable iff (!rst_ni) taken_i[e][s] |-> !Hold || $onehot(
+          of_slot
+      ));
+    end
+  end
+
+  held_is_bound :
+  assert property (@(posedge clk) disable iff (!rst_ni) (held_q & ~(used_q & bound_q)) == '0);
 
   request_fields :
   assert property (@(posedge clk) disable iff (!rst_ni)

@@ -55,6 +55,9 @@ module shm_search
     output logic                                 rrec_bind_valid_o,
     input  logic                                 rrec_bind_ready_i,
     output shm_rrec_bind_t                       rrec_bind_o,
+    output logic                                 rrec_move_valid_o,
+    output shm_rrec_move_t                       rrec_move_o,
+    output logic                                 eng_move_o         [CFG.num_engines],
     input  logic                                 res_valid_i        [CFG.num_engines],
     output logic                                 res_ready_o        [CFG.num_engines],
     input  shm_dec_result_t                      res_i              [CFG.num_engines],
@@ -84,7 +87,7 @@ module shm_search
   logic          [ 8:0] skipped_q       [Ctxs];
   logic          [15:0] hits_q          [Ctxs];
   logic          [ 8:0] writes_q        [Ctxs];
-  logic          [ 4:0] jobs_q          [Ctxs];
+  logic          [SHM_WIN_W:0] jobs_q   [Ctxs];
 
   logic                 start;
 
@@ -229,7 +232,7 @@ module shm_search
           room_q[c] <= (hits_q[c] + 16'd1) < desc_q[c].hit_cap;
         end
         writes_q[c] <= writes_q[c] + 9'(mine_hit) - 9'(mine_rsp);
-        jobs_q[c]   <= jobs_q[c] + 5'(mine_alloc) - 5'(mine_retire);
+        jobs_q[c]   <= jobs_q[c] + (SHM_WIN_W + 1)'(mine_alloc) - (SHM_WIN_W + 1)'(mine_retire);
       end
     end
 
@@ -481,6 +484,9 @@ module shm_search
       .rrec_bind_valid_o(rrec_bind_valid_o),
       .rrec_bind_ready_i(rrec_bind_ready_i),
       .rrec_bind_o      (rrec_bind_o),
+      .rrec_move_valid_o(rrec_move_valid_o),
+      .rrec_move_o      (rrec_move_o),
+      .eng_move_o       (eng_move_o),
       .busy_o           (feed_busy)
   );
 
@@ -673,7 +679,7 @@ module shm_search
 
   jobs_bound :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      jobs_q[0] + jobs_q[1] <= 5'(CFG.reorder_depth));
+      jobs_q[0] + jobs_q[1] <= (SHM_WIN_W + 1)'(CFG.reorder_depth));
 
   writes_balanced :
   assert property (@(posedge clk) disable iff (!rst_ni)

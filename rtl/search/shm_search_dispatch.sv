@@ -38,12 +38,20 @@ module shm_search_dispatch
     output logic                                 rrec_bind_valid_o,
     input  logic                                 rrec_bind_ready_i,
     output shm_rrec_bind_t                       rrec_bind_o,
+    output logic                                 rrec_move_valid_o,
+    output shm_rrec_move_t                       rrec_move_o,
+    output logic                                 eng_move_o       [CFG.num_engines],
     output logic            [          1:0]      busy_o
 );
 
   localparam int unsigned NE = CFG.num_engines;
   localparam int unsigned Tags = 1 << SHM_WIN_W;
   localparam int unsigned ReqDepth = 4;
+  // Shortest predicted rest of a decode that a waiting job leaves behind. The
+  // prediction runs up to about 80 cycles over a full decode, and a move
+  // costs a reload of up to about 60, so a smaller limit would move jobs in
+  // the last cycles of a decode for no gain.
+  localparam int unsigned MoveMin = 128;
 
   // ===========================================================================
   // Slot occupancy
@@ -77,6 +85,10 @@ module shm_search_dispatch
   logic                           drop;
   logic          [ SHM_ENG_W-1:0] drop_engine;
   logic                           drop_slot;
+  logic                           move;
+  logic          [ SHM_ENG_W-1:0] move_from;
+  logic                           move_slot;
+  shm_dec_job_t                   move_job;
 
   always_comb begin
     sent = 1'b0;
@@ -139,6 +151,8 @@ module shm_search_dispatch
           end else if (drop && (drop_engine == SHM_ENG_W'(e)) && (drop_slot == s[0])) begin
             busy_q[e][s]   <= 1'b0;
             killed_q[e][s] <= 1'b0;
+          end else if (move && (move_from == SHM_ENG_W'(e)) && (move_slot == s[0])) begin
+            busy_q[e][s] <= 1'b0;
           end else if (busy_q[e][s] && abort_i[slot_ring_q[e][s]]) begin
             killed_q[e][s] <= 1'b1;
           end
@@ -344,7 +358,7 @@ module shm_search_dispatch
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
       out_engine_q <= '0;
-    end else if (launch) begin
+    end else if (launch || move) begin
       out_valid_q  <= 1'b1;
       out_engine_q <= pick_engine;
     end else if (sent) begin
@@ -356,8 +370,61 @@ module shm_search_dispatch
     if (launch) begin
       out_q.slot <= pick_slot;
       out_q.job  <= head_job;
+    end else if (move) begin
+      out_q.slot <= pick_slot;
+      out_q.job  <= move_job;
     end
   end
+
+  // ===========================================================================
+  // Move of a waiting job
+  // ===========================================================================
+
+  // A loaded job waiting beside a decode moves to the other engine when that
+  // engine is idle and no dispatched job is left to bind. The move takes the
+  // job register like a bind, and its construction and LLR read-out run
+  // again. The engine choice above names the idle engine, because an idle
+  // engine is always preferred.
+  if (NE > 1) begin : g_move
+    shm_dec_job_t          slot_job_q [NE] [SHM_SLOTS];
+    logic         [NE-1:0] can_move;
+
+    always_ff @(posedge clk) begin
+      if (sent) begin
+        slot_job_q[out_engine_q][out_q.slot] <= out_q.job;
+      end
+    end
+
+    // engine e takes the job waiting in the other engine
+    for (genvar e = 0; e < NE; e++) begin : g_target
+      localparam int unsigned Other = NE - 1 - e;
+
+      assign can_move[e] = idle[e] && eng_status_i[Other].movable
+          && busy_q[Other][eng_status_i[Other].wait_slot]
+          && (eng_status_i[Other].remaining > SHM_CYC_W'(MoveMin));
+    end
+
+    assign move      = (can_move != '0) && !head_live && !out_valid_q && !cons_full;
+    assign move_from = SHM_ENG_W'(NE - 1) - pick_engine;
+    assign move_slot = eng_status_i[move_from].wait_slot;
+    assign move_job  = slot_job_q[move_from][move_slot];
+
+    for (genvar e = 0; e < NE; e++) begin : g_move_out
+      assign eng_move_o[e] = move && (move_from == SHM_ENG_W'(e));
+    end
+  end else begin : g_no_move
+    assign move       = 1'b0;
+    assign move_from  = '0;
+    assign move_slot  = 1'b0;
+    assign move_job   = '0;
+    assign eng_move_o[0] = 1'b0;
+  end
+
+  assign rrec_move_valid_o       = move;
+  assign rrec_move_o.from.engine = move_from;
+  assign rrec_move_o.from.slot   = move_slot;
+  assign rrec_move_o.to.engine   = pick_engine;
+  assign rrec_move_o.to.slot     = pick_slot;
 
   // ===========================================================================
   // Construction requests
@@ -579,6 +646,17 @@ module shm_search_dispatch
 
   one_fetch :
   assert property (@(posedge clk) disable iff (!rst_ni) !(pick_take_o && pbch_ready_o));
+
+  // a move takes a bound job to an idle engine, never beside a bind
+  move_to_idle :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      move |-> idle[pick_engine] && pick_any && (move_from != pick_engine) && !launch
+      && busy_q[move_from][move_slot]);
+
+  move_keeps_job :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      move |-> move_job.tag == slot_tag_q[move_from][move_slot]
+      && !abort_i[move_job.ring]);
 `endif
 
 endmodule

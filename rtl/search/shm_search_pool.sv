@@ -29,9 +29,10 @@ module shm_search_pool
     output shm_dec_job_t                 pick_job_o
 );
 
-  localparam int unsigned Entries = 8;
-  localparam int unsigned IdxW = $clog2(Entries);
   localparam int unsigned Depth = CFG.reorder_depth;
+  // every window entry can wait here, so the pick spans the whole window
+  localparam int unsigned Entries = Depth;
+  localparam int unsigned IdxW = $clog2(Entries);
 
   // ===========================================================================
   // Expansion order
@@ -72,7 +73,8 @@ module shm_search_pool
   logic         [Entries-1:0] valid_q;
   logic         [Entries-1:0] ctx_q;
   logic         [Entries-1:0] older_q      [Entries];
-  shm_dec_job_t               job_q        [Entries];
+  // a vector, not a memory, because every entry is compared at once
+  shm_dec_job_t [Entries-1:0] job_q;
 
   logic         [Entries-1:0] doomed;
   logic         [Entries-1:0] free_one;

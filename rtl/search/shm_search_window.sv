@@ -341,19 +341,47 @@ module shm_search_window
   assign pbch_retire_status_o = err_q[head_q] ? SHM_DEC_LLR_ERR
       : hit_q[head_q] ? SHM_DEC_HIT : SHM_DEC_MISS;
 
+  // Hit payloads in two halves of at most 4,096 bits, so that both stay in
+  // flops. A 32-deep half-empty register file would need its own macro
+  // placement for 5,056 bits.
+  localparam int unsigned HalfW = PayloadW / 2;
+
+  logic [PayloadW-1:0] keep_payload;
+  logic                payload_wr;
+  logic                payload_rd;
+
+  assign keep_payload = {res.rnti_idx, res.metric, res.payload};
+  assign payload_wr   = res_keep && (res.status == SHM_DEC_HIT);
+  assign payload_rd   = hit_valid_o || pbch_retire_valid_o;
+
   shm_ram_1r1w #(
       .DEPTH(Depth),
-      .WIDTH(PayloadW)
-  ) u_payload (
+      .WIDTH(HalfW)
+  ) u_payload_low (
       .clk      (clk),
       .rst_ni   (rst_ni),
-      .wr_en_i  (res_keep && (res.status == SHM_DEC_HIT)),
+      .wr_en_i  (payload_wr),
       .wr_addr_i(res.tag),
       .wr_mask_i(1'b1),
-      .wr_data_i({res.rnti_idx, res.metric, res.payload}),
-      .rd_en_i  (hit_valid_o || pbch_retire_valid_o),
+      .wr_data_i(keep_payload[HalfW-1:0]),
+      .rd_en_i  (payload_rd),
       .rd_addr_i(head_q),
-      .rd_data_o(load_payload)
+      .rd_data_o(load_payload[HalfW-1:0])
+  );
+
+  shm_ram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH(PayloadW - HalfW)
+  ) u_payload_high (
+      .clk      (clk),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (payload_wr),
+      .wr_addr_i(res.tag),
+      .wr_mask_i(1'b1),
+      .wr_data_i(keep_payload[PayloadW-1:HalfW]),
+      .rd_en_i  (payload_rd),
+      .rd_addr_i(head_q),
+      .rd_data_o(load_payload[PayloadW-1:HalfW])
   );
 
   assign pbch_load_bits_o   = load_payload[SHM_PBCH_A-1:0];

@@ -75,6 +75,8 @@ module shm_top
   logic            res_ready    [NE];
   shm_dec_result_t res          [NE];
   shm_eng_status_t eng_status   [NE];
+  logic            eng_move     [NE];
+  logic [SHM_SLOTS-1:0] eng_taken [NE];
 
   logic            pbch_valid;
   logic            pbch_ready;
@@ -104,6 +106,8 @@ module shm_top
   logic            rrec_bind_valid;
   logic            rrec_bind_ready;
   shm_rrec_bind_t  rrec_bind;
+  logic            rrec_move_valid;
+  shm_rrec_move_t  rrec_move;
   logic            llr_wr_valid;
   shm_llr_wr_t     llr_wr;
 
@@ -252,6 +256,9 @@ module shm_top
       .rrec_bind_valid_o  (rrec_bind_valid),
       .rrec_bind_ready_i  (rrec_bind_ready),
       .rrec_bind_o        (rrec_bind),
+      .rrec_move_valid_o  (rrec_move_valid),
+      .rrec_move_o        (rrec_move),
+      .eng_move_o         (eng_move),
       .res_valid_i        (res_valid),
       .res_ready_o        (res_ready),
       .res_i              (res),
@@ -287,6 +294,9 @@ module shm_top
       .bind_valid_i      (rrec_bind_valid),
       .bind_ready_o      (rrec_bind_ready),
       .bind_i            (rrec_bind),
+      .move_valid_i      (rrec_move_valid),
+      .move_i            (rrec_move),
+      .taken_i           (eng_taken),
       .llr_rd_req_valid_o(rd_req_valid[SHM_RD_LLR]),
       .llr_rd_req_ready_i(rd_req_ready[SHM_RD_LLR]),
       .llr_rd_req_o      (rd_req[SHM_RD_LLR]),
@@ -320,6 +330,8 @@ module shm_top
   // ===========================================================================
 
   for (genvar e = 0; e < NE; e++) begin : g_engine
+    assign eng_taken[e] = eng_status[e].taken;
+
     shm_scl #(
         .CFG   (CFG),
         .ENGINE(e)
@@ -337,6 +349,7 @@ module shm_top
         .res_ready_i (res_ready[e]),
         .res_o       (res[e]),
         .status_o    (eng_status[e]),
+        .move_valid_i(eng_move[e]),
         .abort_i     (abort),
         .busy_o      (eng_busy[e])
     );

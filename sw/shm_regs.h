@@ -92,6 +92,14 @@
 #define SHM_REG_ERR_ADDR_ACCESS     SHM_ACCESS_RO
 #define SHM_REG_ERR_ADDR_RESET      0x0u
 
+#define SHM_REG_VERSION                     0x028u
+#define SHM_REG_VERSION_ACCESS              SHM_ACCESS_RO
+#define SHM_REG_VERSION_RESET               0x00010000u
+#define SHM_VERSION_MAJOR_RELEASE_SHIFT     16u
+#define SHM_VERSION_MAJOR_RELEASE_MASK      0xFFFF0000u
+#define SHM_VERSION_MINOR_RELEASE_SHIFT     0u
+#define SHM_VERSION_MINOR_RELEASE_MASK      0x0000FFFFu
+
 /* =============================================================================
  * Descriptor ring registers, offsets within the block of ring r
  * =============================================================================
@@ -211,6 +219,10 @@
 #define SHM_REG_ENG_EARLY           0x08u
 #define SHM_REG_ENG_EARLY_ACCESS    SHM_ACCESS_RO
 #define SHM_REG_ENG_EARLY_RESET     0x0u
+
+#define SHM_REG_ENG_MOVED           0x0Cu
+#define SHM_REG_ENG_MOVED_ACCESS    SHM_ACCESS_RO
+#define SHM_REG_ENG_MOVED_RESET     0x0u
 
 /* =============================================================================
  * Descriptor

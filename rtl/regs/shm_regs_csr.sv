@@ -48,6 +48,7 @@ module shm_regs_csr
 
   localparam int unsigned NE = CFG.num_engines;
   localparam logic [31:0] BlockId = 32'h5348_4D53;
+  localparam logic [31:0] VersionWord = {16'd1, 16'd0};
   localparam logic [31:0] BuildWord = {
     12'h0, 4'(CFG.num_paths), 8'(CFG.fg_per_path), 4'h0, 4'(CFG.num_engines)
   };
@@ -68,6 +69,7 @@ module shm_regs_csr
     RegCoalTimer,
     RegErrStatus,
     RegErrAddr,
+    RegVersion,
     RegRingBase,
     RegRingSize,
     RegRingProd,
@@ -82,7 +84,8 @@ module shm_regs_csr
     RegCplStat,
     RegEngBusy,
     RegEngJobs,
-    RegEngEarly
+    RegEngEarly,
+    RegEngMoved
   } reg_e;
 
   function automatic reg_e decode(input logic [11:2] addr);
@@ -102,6 +105,7 @@ module shm_regs_csr
             4'd7:    sel = RegCoalTimer;
             4'd8:    sel = RegErrStatus;
             4'd9:    sel = RegErrAddr;
+            4'd10:   sel = RegVersion;
             default: sel = RegNone;
           endcase
         end
@@ -138,7 +142,7 @@ module shm_regs_csr
             2'd0:    sel = RegEngBusy;
             2'd1:    sel = RegEngJobs;
             2'd2:    sel = RegEngEarly;
-            default: sel = RegNone;
+            2'd3:    sel = RegEngMoved;
           endcase
         end
       end
@@ -367,7 +371,9 @@ module shm_regs_csr
   logic        timer_fire;
 
   assign coal_limit = (coal_count_q == 16'd0) ? 16'd1 : coal_count_q;
-  assign count_fire = cpl_commit_i && (coal_pending_q >= coal_limit - 16'd1);
+  // a count lowered below the pending completions fires without a new one
+  assign count_fire = (cpl_commit_i && (coal_pending_q >= coal_limit - 16'd1))
+      || ((coal_pending_q != 16'd0) && (coal_pending_q >= coal_limit));
   assign timer_fire = coal_armed_q && (coal_timer_q != 24'd0) && (coal_elapsed_q >= coal_timer_q);
   assign cpl_event  = count_fire | timer_fire;
 
@@ -404,6 +410,7 @@ module shm_regs_csr
   logic [NE-1:0][31:0] eng_busy_q;
   logic [NE-1:0][31:0] eng_jobs_q;
   logic [NE-1:0][31:0] eng_early_q;
+  logic [NE-1:0][31:0] eng_moved_q;
 
   for (genvar e = 0; e < NE; e++) begin : g_eng
     always_ff @(posedge clk or negedge rst_ni) begin
@@ -411,10 +418,12 @@ module shm_regs_csr
         eng_busy_q[e]  <= '0;
         eng_jobs_q[e]  <= '0;
         eng_early_q[e] <= '0;
+        eng_moved_q[e] <= '0;
       end else begin
         eng_busy_q[e]  <= eng_busy_q[e] + 32'(eng_status_i[e].active);
         eng_jobs_q[e]  <= eng_jobs_q[e] + 32'(eng_status_i[e].job_done);
         eng_early_q[e] <= eng_early_q[e] + 32'(eng_status_i[e].early_exit);
+        eng_moved_q[e] <= eng_moved_q[e] + 32'(eng_status_i[e].moved);
       end
     end
   end
@@ -436,6 +445,7 @@ module shm_regs_csr
       RegCoalTimer: rd_data_o = {8'b0, coal_timer_q};
       RegErrStatus: rd_data_o = {24'b0, err_desc_q, 3'b0, err_cpl_wr_q};
       RegErrAddr:   rd_data_o = err_addr_q;
+      RegVersion:   rd_data_o = VersionWord;
       RegRingBase:  rd_data_o = {ring_base_q[rd_ring], 6'b0};
       RegRingSize:  rd_data_o = {28'b0, ring_size_q[rd_ring]};
       RegRingProd:  rd_data_o = {16'b0, ring_prod_q[rd_ring]};
@@ -451,6 +461,7 @@ module shm_regs_csr
       RegEngBusy:   rd_data_o = eng_busy_q[rd_eng];
       RegEngJobs:   rd_data_o = eng_jobs_q[rd_eng];
       RegEngEarly:  rd_data_o = eng_early_q[rd_eng];
+      RegEngMoved:  rd_data_o = eng_moved_q[rd_eng];
       default:      rd_data_o = '0;
     endcase
   end

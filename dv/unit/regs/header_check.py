@@ -75,12 +75,13 @@ def parse_tables(lines):
 
 
 def field_name(text):
-    """NAME from "NAME, ..." or "NAME (...)", else the leading words of the text."""
+    """NAME from "NAME, ..." or "NAME (...)", else the leading words of the text
+    up to a comma, colon, semicolon, bracket or the end of a sentence."""
     match = re.match(r"([A-Z][A-Z0-9_]*)\s*(,|\(|$)", text)
     if match:
         return match.group(1)
     words = []
-    for word in re.split(r"\s+", re.split(r"[,:;(]", text)[0].strip()):
+    for word in re.split(r"\s+", re.split(r"[,:;(]|\.(?:\s|$)", text)[0].strip()):
         if word.lower() in STOP_WORDS or re.fullmatch(r"[A-Za-z]?\d+", word):
             break
         words.append(re.sub(r"[^A-Za-z0-9]", "", word).upper())

@@ -29,6 +29,12 @@ module tb_rrec;
   localparam int MemBytes = 1 << 20;
   localparam int Watchdog = 3_000_000;
   localparam int Never = 1 << 30;
+  localparam int Engines = CFG.num_engines;
+  // with two engines a buffer stays taken until its job starts
+  localparam bit Hold = Engines > 1;
+  // The buffers that feed the engines. The large build adds one per engine
+  // for a job that waits in a loaded slot.
+  localparam int FeedBuffers = Hold ? Buffers - Engines : Buffers;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -54,6 +60,9 @@ module tb_rrec;
   shm_dma_rd_rsp_t                 rd_rsp;
   logic                            wr_valid;
   shm_llr_wr_t                     wr;
+  logic                            move_valid;
+  shm_rrec_move_t                  move;
+  logic            [SHM_SLOTS-1:0] taken      [CFG.num_engines];
 
   shm_rrec #(
       .CFG(CFG)
@@ -68,6 +77,9 @@ module tb_rrec;
       .bind_valid_i      (bind_valid),
       .bind_ready_o      (bind_ready),
       .bind_i            (slot_bind),
+      .move_valid_i      (move_valid),
+      .move_i            (move),
+      .taken_i           (taken),
       .llr_rd_req_valid_o(rd_req_valid),
       .llr_rd_req_ready_i(rd_req_ready),
       .llr_rd_req_o      (rd_req),
@@ -158,6 +170,19 @@ module tb_rrec;
     bit abort_seen;
     int kill_cycle;
     bit cut;
+    // engine side: the job waits in its slot from its last row until the
+    // engine takes it, a move sends it to another slot
+    bit fail_read;
+    int take_delay;
+    int moves;
+    int moves_done;
+    int move_delay;
+    int move_to[2];
+    int abort_after_move;
+    int abort_waiting;
+    int out_cycle;
+    int take_due;
+    int move_due;
     int llr[512];
   } job_t;
 
@@ -241,6 +266,7 @@ module tb_rrec;
   int random_jobs;
   int ideal_first;
   int reset_job;
+  int reset_waiting;
   int latency_first;
   int latency_last;
   int rate_first[2];
@@ -291,6 +317,17 @@ module tb_rrec;
     job.abort_seen   = 1'b0;
     job.kill_cycle   = Never;
     job.cut          = 1'b0;
+    job.fail_read    = 1'b0;
+    job.take_delay   = $urandom_range(2, 4);
+    job.moves        = 0;
+    job.moves_done   = 0;
+    job.move_delay   = Never;
+    job.move_to      = '{0, 0};
+    job.abort_after_move = 0;
+    job.abort_waiting    = Never;
+    job.out_cycle    = -1;
+    job.take_due     = Never;
+    job.move_due     = Never;
     for (int i = 0; i < e; i++) begin
       logic [7:0] value;
       value = 8'($urandom);
@@ -333,6 +370,33 @@ module tb_rrec;
       jobs[jobs.size()-1].bind_mode  = BindBatch;
       jobs[jobs.size()-1].bind_delay = 300;
     end
+  endfunction
+
+  // ring and slot of the last job, with the slots of the second engine
+  // folded onto the first in the small build
+  function automatic void place(int ring, int engine, int slot);
+    jobs[jobs.size()-1].ring   = ring;
+    jobs[jobs.size()-1].engine = engine % Engines;
+    jobs[jobs.size()-1].slot   = slot;
+  endfunction
+
+  // One more move of the last job, a delay after the last row of each of
+  // its read-outs. The small build never moves a job.
+  function automatic void plan_move(int delay, int engine, int slot);
+    int i = jobs.size() - 1;
+    if (!Hold) return;
+    jobs[i].move_to[jobs[i].moves] = 2 * engine + slot;
+    jobs[i].move_delay             = delay;
+    jobs[i].moves++;
+  endfunction
+
+  function automatic void add_placed(int e, int n_log, int mode, int ring, int engine, int slot,
+                                     bit wait_empty, int take_delay);
+    add_job(e, n_log, mode, 0);
+    set_steady(16);
+    place(ring, engine, slot);
+    jobs[jobs.size()-1].wait_empty = wait_empty;
+    jobs[jobs.size()-1].take_delay = take_delay;
   endfunction
 
   function automatic void build_list();
@@ -392,10 +456,14 @@ module tb_rrec;
       jobs[jobs.size()-1].wait_empty = (i % 2 == 0);
     end
 
-    // reset during this job, then a request in the first cycle after reset
+    // Reset during this job, with two jobs waiting in their slots, then a
+    // request in the first cycle after reset
+    reset_waiting = jobs.size();
+    add_placed(64, 6, 0, 0, 0, 0, 1'b1, Never);
+    add_placed(64, 6, 0, 3, 1, 1, 1'b0, Never);
     add_job(600, 9, 0, 0);
     reset_job = jobs.size() - 1;
-    jobs[reset_job].wait_empty = 1'b1;
+    place(jobs[reset_job].ring, 0, 1);
     add_job(300, 8, 0, 0);
 
     // a long fixed read latency with requests back to back, so that reads
@@ -421,6 +489,44 @@ module tb_rrec;
       end
       rate_last[s] = jobs.size();
     end
+
+    // Jobs that wait in their slots: started late and out of order, moved,
+    // moved and back, moved after a failed read and moved while a younger
+    // read is in flight. Rings 1 and 2 are aborted while a job waits, in the
+    // cycle after a move and once the read-out after a move has started.
+    add_placed(280, 8, 0, 0, 0, 0, 1'b1, 300);
+    add_placed(100, 7, 1, 3, 0, 1, 1'b1, 120);
+    add_placed(300, 8, 0, 0, 1, 0, 1'b0, 40);
+    add_placed(50, 6, 2, 3, 1, 1, 1'b0, 80);
+
+    add_placed(432, 9, 1, 0, 0, 1, 1'b1, 6);
+    plan_move(12, 1, 0);
+
+    add_placed(216, 7, 0, 3, 1, 1, 1'b1, 3);
+    plan_move(20, 0, 0);
+    plan_move(20, 1, 1);
+
+    add_placed(600, 9, 0, 0, 0, 0, 1'b1, 10);
+    jobs[jobs.size()-1].fail_read = 1'b1;
+    plan_move(5, 1, 1);
+
+    add_placed(128, 7, 0, 3, 0, 0, 1'b1, 4);
+    plan_move(30, 1, 0);
+    add_placed(256, 8, 0, 0, 0, 1, 1'b0, 4);
+    set_steady(LongLatency);
+
+    add_placed(300, 8, 0, 1, 1, 0, 1'b1, Never);
+    jobs[jobs.size()-1].abort_waiting = 15;
+
+    add_placed(270, 8, 0, 2, 0, 1, 1'b1, Never);
+    plan_move(7, 1, 1);
+    jobs[jobs.size()-1].abort_after_move = 1;
+
+    add_placed(200, 8, 2, 1, 1, 0, 1'b1, 5);
+    plan_move(7, 0, 0);
+    jobs[jobs.size()-1].abort_after_move = 2;
+
+    add_placed(150, 8, 1, 0, 0, 1, 1'b1, 4);
 
     // rings 1 and 2 aborted at random while their jobs wait for a bind,
     // fetch, fill or drain, rings 0 and 3 never
@@ -482,11 +588,13 @@ module tb_rrec;
   end
 
   // The reset lands while the fetch waits, during the fill or during the
-  // read-out, depending on the seed.
+  // read-out, depending on the seed, and once the two jobs ahead wait in
+  // their slots.
   initial begin
     wait (rst_ni);
     wait (issued == reset_job + 1);
-    repeat (1 + $urandom_range(90)) @(posedge clk);
+    while (jobs[reset_waiting].out_cycle < 0 || jobs[reset_waiting+1].out_cycle < 0) @(posedge clk);
+    repeat (1 + $urandom_range(60)) @(posedge clk);
     $display("tb_rrec: reset with %0d of %0d rows of job %0d written", row_expected,
              (1 << jobs[reset_job].n_log) / 16, reset_job);
     #2 rst_ni = 1'b0;
@@ -675,6 +783,54 @@ module tb_rrec;
   end
 
   // ===========================================================================
+  // Engine side
+  // ===========================================================================
+
+  // A job whose rows are all written waits in its slot until the engine
+  // takes it, a few cycles later unless the job says otherwise, or until a
+  // move sends it to another slot. The monitor keeps the waiting list and
+  // this process raises taken and move for the cycle in which they are due.
+  // Directed aborts of one ring are raised here too.
+  int waiting[$];
+  int dir_ring = -1;
+  int dir_from = 0;
+  int dir_until = 0;
+
+  initial begin
+    move_valid = 1'b0;
+    move       = '0;
+    for (int e = 0; e < Engines; e++) taken[e] = '0;
+    forever begin
+      @(negedge clk);
+      #2;
+      move_valid = 1'b0;
+      move       = '0;
+      for (int e = 0; e < Engines; e++) taken[e] = '0;
+      if (rst_ni) begin
+        foreach (waiting[k]) begin
+          int j;
+          int to;
+          j = waiting[k];
+          if (jobs[j].move_due == cycle + 1) begin
+            to               = jobs[j].move_to[jobs[j].moves_done];
+            move_valid       = 1'b1;
+            move.from.engine = SHM_ENG_W'(jobs[j].engine);
+            move.from.slot   = 1'(jobs[j].slot);
+            move.to.engine   = SHM_ENG_W'(to / 2);
+            move.to.slot     = 1'(to % 2);
+          end else if (jobs[j].take_due == cycle + 1) begin
+            taken[jobs[j].engine][jobs[j].slot] = 1'b1;
+          end
+        end
+        if (dir_ring >= 0) begin
+          abort[dir_ring] = (cycle + 1 >= dir_from) && (cycle + 1 < dir_until);
+          if (cycle + 1 >= dir_until) dir_ring = -1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Monitor
   // ===========================================================================
 
@@ -698,6 +854,17 @@ module tb_rrec;
   int busy_errors = 0;
   int held_addr = -1;
   bit reset_seen = 1'b0;
+  int reread_q[$];
+  int reread_job = -1;
+  int waits = 0;
+  int starts = 0;
+  int moves_seen = 0;
+  int rereads = 0;
+  int rereads_err = 0;
+  int moved_drops = 0;
+  int moved_aborts = 0;
+  int waits_aborted = 0;
+  int waiting_at_reset = 0;
 
   function automatic int max2(int a, int b);
     return (a > b) ? a : b;
@@ -741,7 +908,7 @@ module tb_rrec;
     f.epoch    = resets;
     f.gaps     = jobs[job].stall && !jobs[job].ideal;
     f.err_beat = -1;
-    if (jobs[job].read_errors && $urandom_range(7) == 0) begin
+    if (jobs[job].fail_read || (jobs[job].read_errors && $urandom_range(7) == 0)) begin
       f.err_beat = $urandom_range((f.len + 15) / 16 - 1);
     end
     f.ready_at = cycle +
@@ -814,22 +981,103 @@ module tb_rrec;
     end
   endtask
 
+  // Start, move or abort of a waiting job. A start or an abort frees the
+  // buffer, which the large build holds until then.
+  task automatic note_engine();
+    int keep[$];
+    foreach (waiting[k]) begin
+      int j;
+      int e;
+      int s;
+      j = waiting[k];
+      e = jobs[j].engine;
+      s = jobs[j].slot;
+      if (jobs[j].take_due == cycle && taken[e][s]) begin
+        starts++;
+        if (Hold) jobs[j].close_at = cycle;
+      end else if (jobs[j].move_due == cycle && move_valid) begin
+        int to = jobs[j].move_to[jobs[j].moves_done];
+        jobs[j].engine     = to / 2;
+        jobs[j].slot       = to % 2;
+        jobs[j].moves_done++;
+        jobs[j].kill_cycle = Never;
+        jobs[j].abort_seen = 1'b0;
+        jobs[j].move_due   = Never;
+        jobs[j].take_due   = Never;
+        reread_q.push_back(j);
+        moves_seen++;
+        if (jobs[j].abort_after_move != 0) begin
+          dir_ring  = jobs[j].ring;
+          dir_from  = cycle + jobs[j].abort_after_move;
+          dir_until = dir_from + 6;
+          moved_aborts++;
+        end
+      end else if (abort[jobs[j].ring]) begin
+        waits_aborted++;
+        if (Hold) jobs[j].close_at = cycle;
+      end else begin
+        keep.push_back(j);
+      end
+    end
+    waiting = keep;
+  endtask
+
+  // The last row of a read-out, or the one row of a dropped job. A job
+  // written whole and not aborted on the way waits in its slot.
+  task automatic finish_read(int j, bit drop);
+    if (jobs[j].out_cycle < 0) jobs[j].out_cycle = cycle;
+    jobs[j].close_at = cycle;
+    if (drop || jobs[j].kill_cycle <= cycle) return;
+    waits++;
+    if (jobs[j].moves_done > 0) begin
+      rereads++;
+      rereads_err += int'(jobs[j].err);
+    end
+    if (Hold) jobs[j].close_at = Never;
+    if (jobs[j].moves_done < jobs[j].moves) begin
+      jobs[j].move_due = cycle + jobs[j].move_delay;
+      jobs[j].take_due = Never;
+    end else begin
+      jobs[j].take_due = (jobs[j].take_delay == Never) ? Never : cycle + jobs[j].take_delay;
+    end
+    if (jobs[j].abort_waiting != Never) begin
+      dir_ring  = jobs[j].ring;
+      dir_from  = cycle + jobs[j].abort_waiting;
+      dir_until = dir_from + 4;
+    end
+    waiting.push_back(j);
+  endtask
+
   task automatic note_row();
     job_t job;
+    int   j;
     int   rows;
+    bit   again;
     bit   bad;
     bit   drop;
     while (checked < issued && (jobs[checked].dropped || jobs[checked].cut)) checked++;
-    if (checked >= issued) begin
+
+    // A moved job is read out again ahead of the younger jobs, unless the
+    // read-out of one of them had already started. Directed moves use a
+    // slot of their own, so the row tells which.
+    if (row_expected == 0 && reread_q.size() != 0) begin
+      if (checked >= issued || (int'(wr.engine) == jobs[reread_q[0]].engine
+                                && int'(wr.slot) == jobs[reread_q[0]].slot)) begin
+        reread_job = reread_q.pop_front();
+      end
+    end
+    again = reread_job >= 0;
+    if (!again && checked >= issued) begin
       $display("ERROR cycle %0d row with no job to write", cycle);
       errors++;
       return;
     end
-    job  = jobs[checked];
+    j    = again ? reread_job : checked;
+    job  = jobs[j];
     rows = (1 << job.n_log) / 16;
     rows_seen++;
     if (!job.bound) begin
-      $display("ERROR cycle %0d row of job %0d, which has no bind", cycle, checked);
+      $display("ERROR cycle %0d row of job %0d, which has no bind", cycle, j);
       errors++;
     end
 
@@ -838,7 +1086,7 @@ module tb_rrec;
     // than the start of its read-out, four cycles ahead of its first row.
     drop = (row_expected == 0) && wr.last;
     if (row_expected == 0 && drop != (job.kill_cycle <= cycle - 4)) begin
-      $display("ERROR cycle %0d job %0d %s, abort after its bind in cycle %0d", cycle, checked,
+      $display("ERROR cycle %0d job %0d %s, abort after its bind in cycle %0d", cycle, j,
                drop ? "dropped" : "written", job.kill_cycle);
       errors++;
     end
@@ -850,7 +1098,7 @@ module tb_rrec;
         if (errors < 10)
           $display(
               "ERROR job %0d ring %0d killed (abort seen %0d): engine %0d slot %0d row %0d err %0d",
-              checked,
+              j,
               job.ring,
               job.abort_seen,
               wr.engine,
@@ -860,9 +1108,11 @@ module tb_rrec;
           );
       end
       killed++;
+      moved_drops += int'(again);
       rows_expected++;
-      jobs[checked].close_at = cycle;
-      checked++;
+      finish_read(j, 1'b1);
+      if (!again) checked++;
+      reread_job = -1;
     end else begin
       bad = (int'(wr.engine) != job.engine) || (int'(wr.slot) != job.slot)
           || (int'(wr.row) != row_expected) || (wr.last != (row_expected == rows - 1))
@@ -873,7 +1123,7 @@ module tb_rrec;
       if (bad) begin
         errors++;
         if (errors < 10) begin
-          $display("ERROR job %0d (E %0d N %0d mode %0d ring %0d abort %0d) row %0d", checked,
+          $display("ERROR job %0d (E %0d N %0d mode %0d ring %0d abort %0d) row %0d", j,
                    job.e, 1 << job.n_log, job.mode, job.ring, job.abort_seen, row_expected);
           for (int t = 0; t < 16; t++) begin
             $display("  lane %0d: seen %0d expected %0d", t, $signed(wr.llr[t]),
@@ -887,8 +1137,9 @@ module tb_rrec;
         if (job.abort_seen) abort_full++;
         rows_expected += rows;
         row_expected = 0;
-        jobs[checked].close_at = cycle;
-        checked++;
+        finish_read(j, 1'b0);
+        if (!again) checked++;
+        reread_job = -1;
       end else begin
         row_expected++;
       end
@@ -931,8 +1182,12 @@ module tb_rrec;
         fetch_next   = issued;
         row_expected = 0;
         reset_seen   = 1'b1;
+        if (Hold) waiting_at_reset = waiting.size();
       end
-      held_addr = -1;
+      waiting.delete();
+      reread_q.delete();
+      reread_job = -1;
+      held_addr  = -1;
     end else begin
       if (rd_req_valid && rd_req_ready) note_fetch();
       if (rd_rsp_valid && rd_rsp.last) note_last_beat();
@@ -942,15 +1197,25 @@ module tb_rrec;
         issued++;
       end
       note_drops();
+      note_engine();
       for (int i = checked; i < issued; i++) begin
         if (jobs[i].bound && abort[jobs[i].ring] && jobs[i].kill_cycle == Never)
           jobs[i].kill_cycle = cycle;
       end
+      foreach (reread_q[k]) begin
+        if (abort[jobs[reread_q[k]].ring]) begin
+          if (jobs[reread_q[k]].kill_cycle == Never) jobs[reread_q[k]].kill_cycle = cycle;
+          jobs[reread_q[k]].abort_seen = 1'b1;
+        end
+      end
+      if (reread_job >= 0 && abort[jobs[reread_job].ring] && jobs[reread_job].kill_cycle == Never)
+        jobs[reread_job].kill_cycle = cycle;
       note_bind();
 
       // a job counts as seen by the abort from its handshake to its first row
       for (int i = checked; i < issued; i++) begin
-        if (abort[jobs[i].ring] && !(i == checked && row_expected != 0)) jobs[i].abort_seen = 1'b1;
+        if (abort[jobs[i].ring] && !(i == checked && row_expected != 0 && reread_job < 0))
+          jobs[i].abort_seen = 1'b1;
       end
 
       if (wr_valid) note_row();
@@ -976,8 +1241,8 @@ module tb_rrec;
     $display("      E    N  mode  latency  interval  (E+N)/16  max(E,N)/16");
     for (int i = ideal_first; i < ideal_first + 2 * $size(Shapes); i += 2) begin
       int n = 1 << jobs[i].n_log;
-      int latency = jobs[i].close_at - jobs[i].acc_cycle;
-      int interval = jobs[i+1].close_at - jobs[i].close_at;
+      int latency = jobs[i].out_cycle - jobs[i].acc_cycle;
+      int interval = jobs[i+1].out_cycle - jobs[i].out_cycle;
       int serial = (jobs[i].e + n + 15) / 16;
       int overlap = ((jobs[i].e > n ? jobs[i].e : n) + 15) / 16;
       $display("  %5d  %3d  %4d  %7d  %8d  %8d  %11d", jobs[i].e, n, jobs[i].mode, latency,
@@ -992,7 +1257,7 @@ module tb_rrec;
   // With a fixed latency L and reads overlapped, a job takes about
   // L / (reads open) plus its transfer, and never the whole L + transfer.
   task automatic report_latency_phase();
-    int span = jobs[latency_last-1].close_at - jobs[latency_first].acc_cycle;
+    int span = jobs[latency_last-1].out_cycle - jobs[latency_first].acc_cycle;
     int beats = 0;
     for (int i = latency_first; i < latency_last; i++) beats += (jobs[i].e + 15) / 16;
     $display(
@@ -1004,13 +1269,15 @@ module tb_rrec;
     end
   endtask
 
-  // Each buffer is held from its prefetch to its last row, so B buffers
-  // give one job every (L + ceil(E / 16) + N / 16 + 10) / B cycles at most.
-  // The rate is taken over whole rounds of B jobs after the first B, whose
-  // buffers start empty, because the jobs of one round finish together.
+  // Each buffer is held from its prefetch to its last row, and in the large
+  // build until its job starts a few cycles later, so the B buffers of the
+  // feed give one job every (L + ceil(E / 16) + N / 16 + 10) / B cycles at
+  // most. The rate is taken over whole rounds of all buffers after the
+  // first round, whose buffers start empty, because the jobs of one round
+  // finish together.
   task automatic report_rate();
-    $display("tb_rrec: sustained rate with %0d buffers, read latency %0d, binds at once", Buffers,
-             LongLatency);
+    $display("tb_rrec: sustained rate with %0d buffers (%0d for the feed), read latency %0d, binds at once",
+             Buffers, FeedBuffers, LongLatency);
     $display("      E    N  jobs  cycles/job  bound");
     for (int s = 0; s < 2; s++) begin
       int  first = rate_first[s] + Buffers;
@@ -1019,8 +1286,8 @@ module tb_rrec;
       int  n = 1 << RateShapes[s][1];
       real per_job;
       real bound;
-      per_job = real'(jobs[last].close_at - jobs[first].close_at) / real'(last - first);
-      bound   = real'(LongLatency + (e + 15) / 16 + n / 16 + 10) / real'(Buffers);
+      per_job = real'(jobs[last].out_cycle - jobs[first].out_cycle) / real'(last - first);
+      bound   = real'(LongLatency + (e + 15) / 16 + n / 16 + 10) / real'(FeedBuffers);
       $display("  %5d  %3d  %4d  %10.1f  %5.1f", e, n, last - first, per_job, bound);
       if (per_job > bound) begin
         $display("ERROR sustained rate below one job every %0.1f cycles", bound);
@@ -1055,6 +1322,21 @@ module tb_rrec;
       end
       if (binds_same_cycle == 0 || binds_late == 0 || unbound_max < Buffers) begin
         $display("ERROR the bind timing missed a case");
+        errors++;
+      end
+      $display(
+          "tb_rrec: %0d jobs waited in their slots, %0d started, %0d aborted while waiting, %0d at reset",
+          waits, starts, waits_aborted, waiting_at_reset);
+      $display(
+          "tb_rrec: %0d moves, %0d read out again whole (%0d with a read error), %0d dropped after %0d aborts behind a move",
+          moves_seen, rereads, rereads_err, moved_drops, moved_aborts);
+      if (Hold && (moves_seen != 7 || rereads != 5 || rereads_err != 1 || moved_drops != 1
+                   || waits_aborted == 0 || waiting_at_reset != 2 || waiting.size() != 0)) begin
+        $display("ERROR the engine side missed a case, %0d jobs left waiting", waiting.size());
+        errors++;
+      end
+      if (!Hold && moves_seen != 0) begin
+        $display("ERROR a move with one engine");
         errors++;
       end
       if (rows_seen != rows_expected) begin

@@ -107,6 +107,7 @@ module tb_scl;
   /* verilator lint_off UNUSEDSIGNAL */
   shm_eng_status_t status;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                 move_valid;
   logic [SHM_RINGS-1:0] abort;
   logic [SHM_RINGS-1:0] busy;
 
@@ -127,6 +128,7 @@ module tb_scl;
       .res_ready_i (res_ready),
       .res_o       (res),
       .status_o    (status),
+      .move_valid_i(move_valid),
       .abort_i     (abort),
       .busy_o      (busy)
   );
@@ -214,6 +216,132 @@ module tb_scl;
       $fatal(1, "FAIL tb_scl watchdog");
     end
   end
+
+  // ===========================================================================
+  // Start and move
+  // ===========================================================================
+
+  // Slot contents as the testbench sees them: the job accepted into each
+  // slot, whether it still waits there (neither taken, moved nor freed) and
+  // whether both of its fills are complete.
+  int      slot_tag[SHM_SLOTS];
+  int      slot_ring[SHM_SLOTS];
+  bit      slot_waits[SHM_SLOTS];
+  bit      cons_done[SHM_SLOTS];
+  bit      llr_done[SHM_SLOTS];
+  int      active_slot;
+  bit      started_tags[int];
+  bit      move_q;
+  int      move_slot_q;
+  bit      movable_q;
+  int      starts;
+  int      llr_err_starts;
+  int      moves;
+  int      random_moves;
+  int      movable_cycles;
+  int      loading_beside;
+  int      kill_beside;
+  int      stop_beside;
+
+  function automatic void clear_status();
+    for (int s = 0; s < SHM_SLOTS; s++) begin
+      slot_waits[s] = 1'b0;
+      cons_done[s]  = 1'b0;
+      llr_done[s]   = 1'b0;
+    end
+    active_slot = 0;
+    move_q      = 1'b0;
+    movable_q   = 1'b0;
+  endfunction
+
+  // Called on each clock edge ahead of the result check, so that the start
+  // of a job whose LLR fetch failed is seen before its result.
+  task automatic note_status();
+    int wait_slot;
+    bit loaded;
+    bit expected;
+    int tag;
+
+    // the job the engine took last cycle, one slot at most
+    if (!$onehot0(status.taken)) begin
+      errors++;
+      $display("  %0d: taken %b names both slots", cycle, status.taken);
+    end
+    for (int s = 0; s < SHM_SLOTS; s++) begin
+      if (status.taken[s]) begin
+        if (!slot_waits[s]) begin
+          errors++;
+          $display("  %0d: slot %0d taken with no job waiting in it", cycle, s);
+        end else begin
+          started_tags[slot_tag[s]] = 1'b1;
+          starts++;
+          if (in_flight.exists(slot_tag[s]) && in_flight[slot_tag[s]].llr_err) llr_err_starts++;
+        end
+        slot_waits[s] = 1'b0;
+        active_slot   = s;
+      end
+    end
+    if (movable_q && status.taken != '0) begin
+      errors++;
+      $display("  %0d: a job started in the cycle in which a waiting job could move", cycle);
+    end
+
+    // moved follows a move by one cycle, and the slot is free by then
+    if (status.moved != move_q) begin
+      errors++;
+      $display("  %0d: moved %0d, a move in the cycle before %0d", cycle, status.moved, move_q);
+    end
+    if (move_q && !status.slot_free[move_slot_q]) begin
+      errors++;
+      $display("  %0d: slot %0d still taken in the cycle after its job moved", cycle, move_slot_q);
+    end
+    for (int s = 0; s < SHM_SLOTS; s++) begin
+      if (status.slot_free[s]) slot_waits[s] = 1'b0;
+    end
+
+    // A job can move while the engine decodes a job that is not stopping,
+    // and waits loaded in the other slot with its ring not aborting.
+    wait_slot = 1 - active_slot;
+    loaded    = slot_waits[wait_slot] && cons_done[wait_slot] && llr_done[wait_slot];
+    expected  = status.active && !abort[slot_ring[active_slot]] && loaded && !abort[slot_ring[wait_slot]];
+    if (status.movable != expected || (expected && status.wait_slot != 1'(wait_slot))) begin
+      errors++;
+      $display("  %0d: movable %0d wait slot %0d, expected %0d wait slot %0d", cycle, status.movable,
+               status.wait_slot, expected, wait_slot);
+    end
+    movable_cycles += int'(expected);
+    if (status.active && slot_waits[wait_slot] && !(cons_done[wait_slot] && llr_done[wait_slot]))
+      loading_beside++;
+    if (status.active && loaded && abort[slot_ring[wait_slot]]) kill_beside++;
+    if (status.active && loaded && abort[slot_ring[active_slot]]) stop_beside++;
+    movable_q = status.movable;
+
+    // the job that moved leaves the testbench, it never returns here
+    move_q = move_valid;
+    if (move_valid) begin
+      move_slot_q             = int'(status.wait_slot);
+      tag                     = slot_tag[move_slot_q];
+      slot_waits[move_slot_q] = 1'b0;
+      moves++;
+      if (in_flight.exists(tag)) begin
+        scl_job_release(in_flight[tag].id);
+        in_flight.delete(tag);
+      end
+    end
+
+    // slot contents from the next cycle
+    if (job_valid && job_ready) begin
+      tag                  = int'(job.job.tag);
+      slot_tag[job.slot]   = tag;
+      slot_ring[job.slot]  = int'(job.job.ring);
+      slot_waits[job.slot] = 1'b1;
+      cons_done[job.slot]  = 1'b0;
+      llr_done[job.slot]   = 1'b0;
+      started_tags.delete(tag);
+    end
+    if (cons_valid && cons.last) cons_done[cons.slot] = 1'b1;
+    if (llr_valid && llr.last) llr_done[llr.slot] = 1'b1;
+  endtask
 
   // ===========================================================================
   // Result check
@@ -390,7 +518,12 @@ module tb_scl;
   always @(posedge clk) begin
     if (rst_ni) begin
       bit taken;
+      note_status();
       taken = res_valid && res_ready;
+      if (taken && !started_tags.exists(int'(res.tag))) begin
+        errors++;
+        $display("  %0d: result of tag %0d, which the engine never reported taken", cycle, res.tag);
+      end
       if (offer_open && (!res_valid || !same_fields(res, offer_last) || (offer_last.aborted && !res.aborted))) begin
         errors++;
         $display("  %0d: result of tag %0d withdrawn or changed before it was taken", cycle, offer_last.tag);
@@ -419,6 +552,7 @@ module tb_scl;
       end
     end else begin
       offer_open = 1'b0;
+      clear_status();
     end
   end
 
@@ -470,6 +604,10 @@ module tb_scl;
       bit      over;
       tag       = int'(u_dut.job.tag);
       bit_index = 2 * int'(u_dut.pair) + int'(u_dut.right_bit);
+      if (!started_tags.exists(tag)) begin
+        trace_errors++;
+        $display("  %0d: tag %0d decodes, the engine never reported it taken", cycle, tag);
+      end
       if (in_flight.exists(tag) && !killed_tags.exists(tag)) begin
         f = in_flight[tag];
         k = trace_pos.exists(tag) ? trace_pos[tag] : 0;
@@ -1031,6 +1169,173 @@ module tb_scl;
   endtask
 
   // ===========================================================================
+  // Moves
+  // ===========================================================================
+
+  task automatic wait_decoding(input int tag);
+    int guard = 0;
+    while (!(u_dut.busy && int'(u_dut.job.tag) == tag) && guard < JOB_TIMEOUT) begin
+      @(negedge clk);
+      guard++;
+    end
+  endtask
+
+  // Waits until a job can move, sampled late in the cycle after every
+  // driver has settled.
+  task automatic wait_movable(input string name, input int limit);
+    int guard = 0;
+    @(negedge clk);
+    #3;
+    while (!status.movable && guard < limit) begin
+      @(negedge clk);
+      #3;
+      guard++;
+    end
+    if (!status.movable) begin
+      errors++;
+      $display("  %s: no job could move within %0d cycles", name, limit);
+    end
+  endtask
+
+  // one cycle of move, raised in the cycle in which the caller checked movable
+  task automatic move_now();
+    move_valid = 1'b1;
+    @(negedge clk);
+    move_valid = 1'b0;
+  endtask
+
+  // A long decode on one ring and a job loaded beside it on another. The
+  // job beside is left to wait for movable.
+  task automatic decode_and_wait(input string name, input int decode_ring, input int wait_ring,
+                                 input bit llr_err, input int key);
+    forced_ring = decode_ring;
+    run_job({name, "_decoding"}, 140, 864, 3, KIND_DCI, 300, 1'b1, 0, 1, 0, 1'b0, key);
+    wait_decoding(last_tag);
+    forced_ring = wait_ring;
+    run_job({name, "_waiting"}, 40, 432, 2, KIND_DCI, 300, 1'b0, 0, 1, 0, llr_err, key + 1);
+    forced_ring = -1;
+  endtask
+
+  task automatic move_tests();
+    int guard;
+    int quiet;
+    int moves_before;
+    int slot;
+
+    moves_before = moves;
+
+    // the loaded job beside a decode moves, at once or some cycles later
+    for (int i = 0; i < 3; i++) begin
+      decode_and_wait("move", SHM_RING_SEARCH, SHM_RING_PBCH, 1'b0, 'h0D00 + 2 * i);
+      slot = last_slot;
+      wait_movable("move", 200);
+      repeat ((i == 0) ? 0 : $urandom_range(1, 40)) begin
+        @(negedge clk);
+        #3;
+      end
+      if (status.wait_slot != 1'(slot) || !status.active) begin
+        errors++;
+        $display("  move: wait slot %0d for a job in slot %0d, decoding %0d", status.wait_slot, slot,
+                 status.active);
+      end
+      move_now();
+      wait_idle();
+    end
+
+    // the same with its LLR fetch failed, no LLR error comes back here
+    decode_and_wait("move_llr_err", SHM_RING_SEARCH, SHM_RING_SEARCH, 1'b1, 'h0D10);
+    wait_movable("move_llr_err", 200);
+    move_now();
+    wait_idle();
+
+    // with a result held in the result buffer
+    hold_ready_low = 1'b1;
+    held_done      = 0;
+    forced_ring    = SHM_RING_UCI;
+    run_job("move_held_result", 30, 300, 1, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0D20);
+    forced_ring = -1;
+    wait_held(1);
+    decode_and_wait("move_held", SHM_RING_SEARCH, SHM_RING_PBCH, 1'b0, 'h0D21);
+    wait_movable("move_held", 200);
+    if (!res_valid) begin
+      errors++;
+      $display("  move_held: no result held when the job moved");
+    end
+    move_now();
+    hold_ready_low = 1'b0;
+    wait_idle();
+
+    // in the cycle in which the decode beside ends, after which the engine
+    // stays idle
+    decode_and_wait("move_at_end", SHM_RING_SEARCH, SHM_RING_PBCH, 1'b0, 'h0D30);
+    wait_movable("move_at_end", 200);
+    guard = 0;
+    while (!u_dut.done && guard < JOB_TIMEOUT) begin
+      @(negedge clk);
+      #3;
+      guard++;
+    end
+    if (!status.movable) begin
+      errors++;
+      $display("  move_at_end: the waiting job cannot move as the decode ends");
+    end
+    move_now();
+    repeat (8) @(negedge clk);
+    if (status.active || status.slot_free != 2'b11) begin
+      errors++;
+      $display("  move_at_end: decoding %0d, slots free %b after the move", status.active, status.slot_free);
+    end
+    wait_idle();
+
+    // An abort of the waiting job's ring, then of the decoding job's ring,
+    // each while the job beside could move. Neither job moves, the waiting
+    // job is dropped in the first case and decoded in the second.
+    decode_and_wait("kill_waiting", SHM_RING_SEARCH, SHM_RING_UCI, 1'b0, 'h0D40);
+    wait_movable("kill_waiting", 200);
+    abort_ring(SHM_RING_UCI, quiet);
+    if (quiet > KILL_CYCLES || !status.active) begin
+      errors++;
+      $display("  kill_waiting: ring busy %0d cycles after the abort, decoding %0d", quiet, status.active);
+    end
+    wait_idle();
+    decode_and_wait("stop_decoding", SHM_RING_PBCH, SHM_RING_SEARCH, 1'b0, 'h0D50);
+    wait_movable("stop_decoding", 200);
+    abort_ring(SHM_RING_PBCH, quiet);
+    if (quiet > KILL_CYCLES) begin
+      errors++;
+      $display("  stop_decoding: ring busy %0d cycles after the abort", quiet);
+    end
+    wait_idle();
+
+    if (moves - moves_before != 6 || loading_beside == 0 || kill_beside == 0 || stop_beside == 0) begin
+      errors++;
+      $display("  moves: %0d moves, %0d cycles loading, %0d killed and %0d stopping beside a decode",
+               moves - moves_before, loading_beside, kill_beside, stop_beside);
+    end
+  endtask
+
+  // In the random phase one waiting job in eight moves, at a random point
+  // of its wait.
+  bit     move_random;
+  int     move_decided;
+  longint move_at;
+
+  always @(negedge clk) begin
+    #3;
+    if (move_random && rst_ni && status.movable && !move_valid) begin
+      if (slot_tag[status.wait_slot] != move_decided) begin
+        move_decided = slot_tag[status.wait_slot];
+        move_at      = ($urandom_range(0, 7) == 0) ? cycle + longint'($urandom_range(0, 300)) : -1;
+      end
+      if (move_at >= 0 && cycle >= move_at) begin
+        move_at = -1;
+        random_moves++;
+        move_now();
+      end
+    end
+  end
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -1067,6 +1372,19 @@ module tb_scl;
     ee_over_sorts    = 0;
     ee_stop_checked  = 0;
     abort            = '0;
+    move_valid       = 1'b0;
+    move_random      = 1'b0;
+    move_decided     = -1;
+    move_at          = -1;
+    starts           = 0;
+    llr_err_starts   = 0;
+    moves            = 0;
+    random_moves     = 0;
+    movable_cycles   = 0;
+    loading_beside   = 0;
+    kill_beside      = 0;
+    stop_beside      = 0;
+    clear_status();
     target_tb_cycles = -1;
     foreach (mix_count[n, l]) mix_count[n][l] = 0;
     last_progress    = 0;
@@ -1127,6 +1445,7 @@ module tb_scl;
     wait_idle();
 
     abort_tests();
+    move_tests();
 
     // LLR fetch error
     run_job("llr_err", 40, 864, 3, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b1, 'h1111);
@@ -1164,7 +1483,8 @@ module tb_scl;
     end
     wait_idle();
 
-    // random jobs
+    // random jobs, some of them moved
+    move_random = 1'b1;
     if (!$value$plusargs("jobs=%d", random_jobs)) random_jobs = RANDOM_JOBS;
     for (int i = 0; i < random_jobs; i++) begin
       int a, n_log, e, kind, list_log, rnti_en, tx_idx, limit;
@@ -1183,6 +1503,9 @@ module tb_scl;
       run_job("random", a, e, list_log, kind, $urandom_range(0, 600) - 200, $urandom_range(0, 3) == 0, limit,
               rnti_en, tx_idx, $urandom_range(0, 24) == 0, $urandom_range(0, 65535));
     end
+
+    wait_idle();
+    move_random = 1'b0;
 
     // N = 64, short DCIs
     for (int i = 0; i < 20; i++) begin
@@ -1219,6 +1542,12 @@ module tb_scl;
     $display("Sorts compared with the model: %0d, list-1 decisions against SC: %0d, differing: %0d", trace_sorts,
              sc_bits, trace_errors);
     $display("PBCH: %0d hits in %0d jobs", pbch_hits, pbch_jobs);
+    $display("Starts: %0d jobs taken, %0d of them LLR errors; %0d cycles movable, %0d moves (%0d random)",
+             starts, llr_err_starts, movable_cycles, moves, random_moves);
+    if (llr_err_starts == 0 || random_moves == 0) begin
+      errors++;
+      $display("  no LLR error start or no random move");
+    end
     $display("Early exit: %0d pairs with EE_DIS on and off, %0d differing, %0d early exits (%0d over the limit), %0d stop points checked",
              ee_pairs, ee_pair_errors, ee_early, ee_early_over, ee_stop_checked);
     $display("Above the metric limit: %0d sorts, %0d jobs with EE_DIS set", ee_over_sorts, ee_over_dis);

@@ -57,6 +57,7 @@ module tb_sclsmoke
       .res_ready_i (res_ready),
       .res_o       (res),
       .status_o    (status),
+      .move_valid_i(1'b0),
       .abort_i     ('0),
       .busy_o      ()
   );
@@ -197,7 +198,8 @@ module tb_sclsmoke
   /* verilator lint_off UNUSEDSIGNAL */
   task automatic send_job(input logic slot, input frame_t f, input int list_log,
                           input logic [3:0] rnti_en, input logic [3:0][15:0] rntis,
-                          input logic ee_dis, input logic [15:0] limit, input logic [3:0] tag);
+                          input logic ee_dis, input logic [15:0] limit,
+                          input logic [SHM_WIN_W-1:0] tag);
     shm_slot_job_t j;
     j                  = '0;
     j.slot             = slot;
@@ -377,7 +379,7 @@ module tb_sclsmoke
         a     = (n_log == 5) ? 4 : (n_log == 6) ? 20 : (n_log == 7) ? 40 : 100;
         a_pad = (n_log == 5) ? 6 : (a < 12 ? 12 : a);
         build_frame(f, n_log, a, a_pad, rntis[0], 1'b1, 20);
-        send_job(1'b0, f, list_log, 4'b0001, rntis, 1'b0, 16'd0, 4'(list_log));
+        send_job(1'b0, f, list_log, 4'b0001, rntis, 1'b0, 16'd0, SHM_WIN_W'(list_log));
         send_rows(1'b0, f, 1'b0);
         get_result(r);
         check_hit($sformatf("noiseless N=%0d L=%0d A=%0d", 1 << n_log, 1 << list_log, a), f, r, 0);
@@ -386,7 +388,7 @@ module tb_sclsmoke
 
     // all-maximum LLRs saturate every g and keep the metrics at zero
     build_frame(f, 8, 60, 60, rntis[0], 1'b1, 127);
-    send_job(1'b1, f, 3, 4'b0001, rntis, 1'b0, 16'd0, 4'd4);
+    send_job(1'b1, f, 3, 4'b0001, rntis, 1'b0, 16'd0, SHM_WIN_W'(4));
     send_rows(1'b1, f, 1'b0);
     get_result(r);
     check_hit("all-maximum LLRs N=256 L=8", f, r, 0);
@@ -394,7 +396,7 @@ module tb_sclsmoke
     // short payload with known-zero padding, RNTI 2 of three enabled
     for (int list_log = 0; list_log < 4; list_log++) begin
       build_frame(f, 7, 7, 12, rntis[2], 1'b1, 9);
-      send_job(1'b1, f, list_log, 4'b1101, rntis, 1'b0, 16'd0, 4'd9);
+      send_job(1'b1, f, list_log, 4'b1101, rntis, 1'b0, 16'd0, SHM_WIN_W'(9));
       send_rows(1'b1, f, 1'b0);
       get_result(r);
       check_hit($sformatf("padding N=128 L=%0d A=7 rnti 2", 1 << list_log), f, r, 2);
@@ -403,13 +405,13 @@ module tb_sclsmoke
     // two slots back to back with different N and list size
     build_frame(f, 9, 60, 60, rntis[1], 1'b1, 30);
     build_frame(g, 6, 12, 12, rntis[3], 1'b1, 5);
-    send_job(1'b0, f, 3, 4'b1111, rntis, 1'b1, 16'd0, 4'd3);
-    send_job(1'b1, g, 1, 4'b1010, rntis, 1'b0, 16'd0, 4'd5);
+    send_job(1'b0, f, 3, 4'b1111, rntis, 1'b1, 16'd0, SHM_WIN_W'(3));
+    send_job(1'b1, g, 1, 4'b1010, rntis, 1'b0, 16'd0, SHM_WIN_W'(5));
     send_rows(1'b1, g, 1'b0);
     send_rows(1'b0, f, 1'b0);
     get_result(r);
     get_result(r2);
-    if (r.tag == 4'd5) begin
+    if (r.tag == SHM_WIN_W'(5)) begin
       shm_dec_result_t t;
       t  = r;
       r  = r2;
@@ -420,10 +422,10 @@ module tb_sclsmoke
 
     // LLR fetch error returns without decoding
     build_frame(f, 8, 30, 30, rntis[0], 1'b1, 20);
-    send_job(1'b0, f, 3, 4'b0001, rntis, 1'b0, 16'd0, 4'd7);
+    send_job(1'b0, f, 3, 4'b0001, rntis, 1'b0, 16'd0, SHM_WIN_W'(7));
     send_rows(1'b0, f, 1'b1);
     get_result(r);
-    if (r.status != SHM_DEC_LLR_ERR || r.tag != 4'd7 || r.metric != 0) begin
+    if (r.status != SHM_DEC_LLR_ERR || r.tag != SHM_WIN_W'(7) || r.metric != 0) begin
       errors++;
       $display("ERROR llr error: status %0d tag %0d", r.status, r.tag);
     end else begin
@@ -435,7 +437,7 @@ module tb_sclsmoke
     early  = 0;
     for (int i = 0; i < 12; i++) begin
       build_frame(f, 7 + (i % 3), 40, 40, rntis[0], 1'b0, 0);
-      send_job(1'(i), f, 3, 4'b1111, rntis, 1'b0, (i % 2 != 0) ? 16'd300 : 16'd0, 4'(i));
+      send_job(1'(i), f, 3, 4'b1111, rntis, 1'b0, (i % 2 != 0) ? 16'd300 : 16'd0, SHM_WIN_W'(i));
       send_rows(1'(i), f, 1'b0);
       get_result(r);
       if (r.status == SHM_DEC_MISS) misses++;
@@ -450,7 +452,7 @@ module tb_sclsmoke
 
     // reset in mid-decode, then a job in the first cycle after reset
     build_frame(f, 8, 50, 50, rntis[0], 1'b1, 20);
-    send_job(1'b0, f, 3, 4'b0001, rntis, 1'b0, 16'd0, 4'd2);
+    send_job(1'b0, f, 3, 4'b0001, rntis, 1'b0, 16'd0, SHM_WIN_W'(2));
     send_rows(1'b0, f, 1'b0);
     repeat (300) @(negedge clk);
     rst_ni = 1'b0;
@@ -462,14 +464,14 @@ module tb_sclsmoke
     end
     build_frame(f, 7, 30, 30, rntis[0], 1'b1, 20);
     rst_ni = 1'b1;
-    send_job(1'b1, f, 2, 4'b0001, rntis, 1'b0, 16'd0, 4'd6);
+    send_job(1'b1, f, 2, 4'b0001, rntis, 1'b0, 16'd0, SHM_WIN_W'(6));
     send_rows(1'b1, f, 1'b0);
     get_result(r);
     check_hit("job right after a reset in mid-decode", f, r, 0);
 
     // cycle count at the target size
     build_frame(f, 9, 140, 140, rntis[0], 1'b1, 25);
-    send_job(1'b1, f, 3, 4'b0001, rntis, 1'b1, 16'd0, 4'd1);
+    send_job(1'b1, f, 3, 4'b0001, rntis, 1'b1, 16'd0, SHM_WIN_W'(1));
     send_rows(1'b1, f, 1'b0);
     get_result(r);
     check_hit("N=512 K=164 L=8 early exit off", f, r, 0);

@@ -37,6 +37,7 @@ constexpr uint32_t kCoalCount  = 0x018;
 constexpr uint32_t kCoalTimer  = 0x01C;
 constexpr uint32_t kErrStatus  = 0x020;
 constexpr uint32_t kErrAddr    = 0x024;
+constexpr uint32_t kVersion    = 0x028;
 
 constexpr uint32_t kRingBase   = 0x00;
 constexpr uint32_t kRingSize   = 0x04;
@@ -55,8 +56,10 @@ constexpr uint32_t kCplStat    = 0x214;
 constexpr uint32_t kEngBusy    = 0x00;
 constexpr uint32_t kEngJobs    = 0x04;
 constexpr uint32_t kEngEarly   = 0x08;
+constexpr uint32_t kEngMoved   = 0x0C;
 
 constexpr uint32_t kIdValue    = 0x53484D53;
+constexpr uint32_t kVersionValue = 0x00010000;
 constexpr uint32_t kBuildLarge = 0x00082002;
 constexpr uint32_t kBuildSmall = 0x00080801;
 

@@ -205,8 +205,8 @@ SHM_TEST(cover_desc_errors, 3000000) {
   Layout layout;
   Arena  uci_area(0x02000000);
 
-  // unmapped engine offsets, and the counters of an engine the build lacks
-  for (uint32_t addr : {reg::eng(0, 0x0C), reg::eng(bench.engines, reg::kEngBusy)}) {
+  // the top of the counter block, and the counters of an engine the build lacks
+  for (uint32_t addr : {uint32_t{0x3FC}, reg::eng(bench.engines, reg::kEngBusy)}) {
     uint8_t        resp = 0;
     const uint32_t data = bench.rd(addr, &resp);
     bench.check_eq("read data of an unmapped register", 0, data, "read of " + hex32(addr));

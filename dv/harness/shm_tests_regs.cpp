@@ -29,6 +29,7 @@ std::vector<RegReset> reset_values(int build) {
       {reg::kCoalTimer, 0, "COAL_TIMER"},
       {reg::kErrStatus, 0, "ERR_STATUS"},
       {reg::kErrAddr, 0, "ERR_ADDR"},
+      {reg::kVersion, reg::kVersionValue, "VERSION"},
       {reg::kCplBase, 0, "CPL_BASE"},
       {reg::kCplSize, 1, "CPL_SIZE"},
       {reg::kCplProd, 0, "CPL_PROD"},
@@ -40,9 +41,9 @@ std::vector<RegReset> reset_values(int build) {
   for (int r = 0; r < 4; r++)
     for (int i = 0; i < 6; i++) regs.push_back({reg::ring(r, 4u * i), i == 1 ? 1u : 0u, ring_names[i]});
   const int engines = build == 1 ? 1 : 2;
-  const char* eng_names[3] = {"ENG_BUSY", "ENG_JOBS", "ENG_EARLY"};
+  const char* eng_names[4] = {"ENG_BUSY", "ENG_JOBS", "ENG_EARLY", "ENG_MOVED"};
   for (int e = 0; e < engines; e++)
-    for (int i = 0; i < 3; i++) regs.push_back({reg::eng(e, 4u * i), 0, eng_names[i]});
+    for (int i = 0; i < 4; i++) regs.push_back({reg::eng(e, 4u * i), 0, eng_names[i]});
   return regs;
 }
 
@@ -65,7 +66,9 @@ SHM_TEST(regs_reset, 200000) {
   bench.reset();
   check_resets(bench, "after reset");
 
-  for (uint32_t addr : {0x028u, 0x0FCu, 0x118u, 0x11Cu, 0x180u, 0x218u, 0x2FCu, 0x34Cu, 0xFFCu}) {
+  // ENG_MOVED of the first engine that the build lacks is unmapped too
+  const uint32_t missing_moved = reg::eng(bench.engines, reg::kEngMoved);
+  for (uint32_t addr : {0x02Cu, 0x0FCu, 0x118u, 0x11Cu, 0x180u, 0x218u, 0x2FCu, 0x34Cu, missing_moved, 0xFFCu}) {
     uint8_t resp = 0;
     const uint32_t value = bench.rd(addr, &resp);
     bench.check_eq("unmapped read response at " + hex32(addr), 2, resp, "read of an unmapped address");
@@ -149,8 +152,10 @@ SHM_TEST(regs_rw, 400000) {
   bench.check_eq("COAL_TIMER with strobe 0101", 0x00BBCCDD, bench.rd(reg::kCoalTimer), "then 0xAABBCCDD strobe 0x5");
 
   // read-only registers ignore writes
-  for (uint32_t addr : {reg::kId, reg::kBuild, reg::kStatus, reg::kErrAddr, reg::kCplProd, reg::ring(2, reg::kRingCons),
-                        reg::eng(0, reg::kEngBusy), reg::eng(0, reg::kEngJobs)}) {
+  std::vector<uint32_t> read_only = {reg::kId, reg::kBuild, reg::kStatus, reg::kErrAddr, reg::kVersion, reg::kCplProd,
+                                     reg::ring(2, reg::kRingCons), reg::eng(0, reg::kEngBusy), reg::eng(0, reg::kEngJobs)};
+  for (int e = 0; e < bench.engines; e++) read_only.push_back(reg::eng(e, reg::kEngMoved));
+  for (uint32_t addr : read_only) {
     const uint32_t before = bench.rd(addr);
     bench.wr(addr, ~before);
     bench.check_eq("read-only register at " + hex32(addr), before, bench.rd(addr), "write of the inverse");

@@ -213,6 +213,40 @@ module shm_tb_top
   end
 `endif
 
+  // ===========================================================================
+  // Idle engine beside a waiting job
+  // ===========================================================================
+
+  // An engine may stay idle beside a loaded job that waits behind the other
+  // engine's decode, with nothing else to dispatch, only while that decode's
+  // predicted rest is at most the dispatch's 128-cycle move limit. IdleBound
+  // adds a few cycles for the status and job registers.
+`ifndef SHM_NETLIST
+  if (CFG.num_engines > 1) begin : g_idle_check
+    localparam int unsigned IdleBound = 136;
+
+    logic [1:0]  stranded;
+    int unsigned stranded_cycles[2];
+
+    for (genvar e = 0; e < 2; e++) begin : g_engine
+      assign stranded[e] = !u_dut.eng_status[e].active && (u_dut.eng_status[e].slot_free == '1)
+          && u_dut.eng_status[1-e].movable && !u_dut.u_search.u_dispatch.head_live
+          && !u_dut.u_search.u_dispatch.out_valid_q;
+
+      always_ff @(posedge clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          stranded_cycles[e] <= 0;
+        end else begin
+          stranded_cycles[e] <= stranded[e] ? stranded_cycles[e] + 1 : 0;
+        end
+      end
+
+      idle_beside_waiting_job :
+      assert property (@(posedge clk) disable iff (!rst_ni) stranded_cycles[e] <= IdleBound);
+    end
+  end
+`endif
+
   assign probe_cause0 = cause[0];
   assign probe_cause1 = cause[1];
 

@@ -26,8 +26,9 @@ COVER_HARNESS_DATS := $(foreach build,$(HARNESS_BUILDS),\
 # Unit testbenches, both builds
 # -----------------------------------------------------------------------------
 
-# A failing test is reported here and fails make test, not this target. Its
-# coverage file must still be written.
+# A test that fails or crashes here fails this target unless $(KNOWN_FAILING)
+# lists it, by the same names as make test. A listed test must still write its
+# coverage file.
 $(COVER_OUT)/unit/%/build.ok: $(COVER_UNIT_DEPS)
 	@mkdir -p $(@D)
 	@rm -f $@
@@ -40,13 +41,16 @@ $(COVER_OUT)/unit/%/build.ok: $(COVER_UNIT_DEPS)
 $(COVER_DATA)/unit/%.dat: $(COVER_OUT)/unit/%/build.ok
 	@mkdir -p $(@D)
 	@rm -f $@
-	@unit=$(firstword $(subst -b, ,$*)); dir=$(COVER_OUT)/unit/$*; \
+	@unit=$(firstword $(subst -b, ,$*)); dir=$(COVER_OUT)/unit/$*; status=0; \
 	timeout $(UNIT_TIMEOUT) $$dir/Vtb_$$unit $(SIM_ARGS) +verilator+coverage+file+$@ \
-	  > $$dir/run.log 2>&1; \
-	if grep -qx 'PASS' $$dir/run.log && ! grep -q '^FAIL' $$dir/run.log; then \
+	  > $$dir/run.log 2>&1 || status=$$?; \
+	known=$$(grep -v '^#' $(KNOWN_FAILING) | awk -v t=$* -v u=$$unit '$$1 == t || $$1 == u' | head -n 1); \
+	if [ $$status -eq 0 ] && grep -qx 'PASS' $$dir/run.log && ! grep -q '^FAIL' $$dir/run.log; then \
 	  echo "coverage: unit $* PASS"; \
+	elif [ -n "$$known" ]; then \
+	  echo "coverage: unit $* KNOWN-FAIL (exit status $$status), see $$dir/run.log"; \
 	else \
-	  echo "coverage: unit $* FAIL, see $$dir/run.log"; \
+	  echo "coverage: unit $* FAIL (exit status $$status), see $$dir/run.log"; rm -f $@; exit 1; \
 	fi; \
 	test -s $@ || { echo "coverage: $* wrote no coverage file"; exit 1; }
 
@@ -63,16 +67,19 @@ $(eval $(call HARNESS_BUILD_RULE,cov/large,0,$(COVER_FLAGS),$(COVER_BINDS)))
 $(eval $(call HARNESS_BUILD_RULE,cov/small,1,$(COVER_FLAGS),$(COVER_BINDS)))
 $(HARNESS_OUT)/cov/large/shm_harness $(HARNESS_OUT)/cov/small/shm_harness: $(COVER_BINDS)
 
-# The test lists live in harness.mk, so a change there reruns the tests.
+# The test lists live in harness.mk, so a change there reruns the tests. A
+# failing test fails this target unless $(HARNESS_KNOWN) lists it.
 $(COVER_OUT)/harness.ok: $(foreach build,$(HARNESS_BUILDS),$(HARNESS_OUT)/cov/$(build)/shm_harness) \
                          $(HARNESS_VECTORS)/dci_al8_al16.txt $(HARNESS_VECTORS)/pbch_frames.txt \
                          $(HARNESS_DIR)/harness.mk
 	@rm -f $@ $(COVER_DATA)/harness/*.dat
+	@status=0; \
 	bash $(HARNESS_DIR)/shm_run.sh $(HARNESS_OUT)/cov "$(HARNESS_BUILDS)" "$(COVER_HARNESS)" \
 	  $(HARNESS_SEED) $(COVER_JOBS) $(HARNESS_KNOWN) $(HARNESS_VECTORS) $(COVER_DATA)/harness \
-	  > $(COVER_OUT)/harness.log 2>&1 || true
-	@grep -E '^(FAIL|KNOWN-FAIL) ' $(COVER_OUT)/harness.log | sed 's/^/coverage: harness /' || true
-	@tail -2 $(COVER_OUT)/harness.log
+	  > $(COVER_OUT)/harness.log 2>&1 || status=$$?; \
+	grep -E '^(FAIL|KNOWN-FAIL) ' $(COVER_OUT)/harness.log | sed 's/^/coverage: harness /'; \
+	tail -2 $(COVER_OUT)/harness.log; \
+	if [ $$status -ne 0 ]; then echo "coverage: harness tests failed, see $(COVER_OUT)/harness.log"; exit 1; fi
 	@touch $@
 
 cover-harness: $(COVER_OUT)/harness.ok

@@ -70,7 +70,7 @@ module shm_cov_regs
           2'd0: counter_step = eng_status[e].active;
           2'd1: counter_step = eng_status[e].job_done;
           2'd2: counter_step = eng_status[e].early_exit;
-          default: counter_step = 1'b0;
+          default: counter_step = eng_status[e].moved;
         endcase
       end
     end

@@ -18,7 +18,7 @@ REGRESS_RESULTS := $(foreach seed,$(REGRESS_SEEDS), \
 
 # Sustained-rate tests on a few seeds besides seed 1, for the spread of the busy figure
 REGRESS_PERF         ?= perf_busy perf_busy_lat150
-REGRESS_PERF_SEEDS   ?= 2 3 4 5
+REGRESS_PERF_SEEDS   ?= $(REGRESS_SEEDS)
 REGRESS_PERF_RESULTS := $(foreach seed,$(REGRESS_PERF_SEEDS), \
                           $(foreach build,$(HARNESS_BUILDS), \
                             $(foreach test,$(REGRESS_PERF), \
@@ -106,7 +106,8 @@ define regress_summary
 	[ $$failed = 0 ]
 endef
 
-# Lowest engine busy figure of each busy test and build over its seeds and set orders
+# Lowest engine busy figure of each busy test and build over its seeds and set
+# orders, and the number of figures below the sustained-rate target
 define regress_busy
 for build in $(HARNESS_BUILDS); do for test in $(REGRESS_PERF); do \
   logs=$$(ls $(foreach seed,$(REGRESS_PERF_SEEDS),$(REGRESS_DIR)/harness/$$build/$$test/seed$(seed).log) 2>/dev/null); \
@@ -114,9 +115,10 @@ for build in $(HARNESS_BUILDS); do for test in $(REGRESS_PERF); do \
     /FIGURE engine busy fraction/ { \
       for (i = 2; i <= NF; i++) if ($$i == "target") value = $$(i - 1) + 0; \
       if (!count || value < lowest) { lowest = value; where = FILENAME; sub(/.*\//, "", where); sub(/\.log$$/, "", where) } \
+      if (value < 92) below++; \
       count++ } \
-    END { if (count) printf "regress: lowest engine busy fraction, %s %s: %.1f%% (%s, %d figures)\n", \
-                            test, build, lowest, where, count; \
+    END { if (count) printf "regress: lowest engine busy fraction, %s %s: %.1f%% (%s, %d figures, %d below 92%%)\n", \
+                            test, build, lowest, where, count, below; \
           else printf "regress: no engine busy figure for %s %s\n", test, build }' $$logs /dev/null; \
 done; done
 endef

@@ -230,7 +230,7 @@ module shm_tb_top
 
     for (genvar e = 0; e < 2; e++) begin : g_engine
       assign stranded[e] = !u_dut.eng_status[e].active && (u_dut.eng_status[e].slot_free == '1)
-          && u_dut.eng_status[1-e].movable && !u_dut.u_search.u_dispatch.head_live
+          && u_dut.eng_status[1-e].movable && !u_dut.u_search.u_dispatch.g_move.waiting_live
           && !u_dut.u_search.u_dispatch.out_valid_q;
 
       always_ff @(posedge clk or negedge rst_ni) begin

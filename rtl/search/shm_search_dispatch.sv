@@ -404,7 +404,20 @@ module shm_search_dispatch
           && (eng_status_i[Other].remaining > SHM_CYC_W'(MoveMin));
     end
 
-    assign move      = (can_move != '0) && !head_live && !out_valid_q && !cons_full;
+    // no dispatched job of a ring that is not aborting waits anywhere in the
+    // queue, also behind a head that is dropped
+    logic waiting_live;
+
+    always_comb begin
+      waiting_live = 1'b0;
+      for (int b = 0; b < Buffers; b++) begin
+        if (wait_valid_q[b] && !wait_drop_q[b] && !abort_i[wait_job_q[b].ring]) begin
+          waiting_live = 1'b1;
+        end
+      end
+    end
+
+    assign move      = (can_move != '0) && !waiting_live && !out_valid_q && !cons_full;
     assign move_from = SHM_ENG_W'(NE - 1) - pick_engine;
     assign move_slot = eng_status_i[move_from].wait_slot;
     assign move_job  = slot_job_q[move_from][move_slot];

@@ -13,13 +13,14 @@ FORMAL_SBY_JOBS ?= 1
 # A proof runs dv/formal/shm_fv_<proof>.sby on the harness shm_fv_<proof>.sv,
 # or on the harness that FV_HARNESS_<proof> names, with the RTL of the file
 # lists in FV_LISTS_<proof>.
-FORMAL_PROOFS := llr ring progress window dma
+FORMAL_PROOFS := llr ring progress window dma move
 FV_LISTS_llr      := rtl/pkg/pkg.f rtl/common/common.f rtl/scl/scl.f
 FV_LISTS_ring     := rtl/pkg/pkg.f rtl/common/common.f rtl/regs/regs.f
 FV_LISTS_progress := $(FV_LISTS_ring)
 FV_HARNESS_progress := ring
 FV_LISTS_window := rtl/pkg/pkg.f rtl/common/common.f rtl/search/search.f
 FV_LISTS_dma    := rtl/pkg/pkg.f rtl/common/common.f rtl/dma/dma.f
+FV_LISTS_move   := $(FV_LISTS_window)
 
 # unit testbenches that run the same properties as concurrent assertions
 FORMAL_SIM_UNITS := scl regs search dma

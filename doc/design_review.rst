@@ -23,7 +23,15 @@ reviewed in the same way when a limit that grows with the bit index was
 proposed, and findings 21 to 26 come from that review. The LLR prefetch ahead
 of slot allocation, largest-N dispatch and the handshake of aborted engine
 results were reviewed in the same way from the specification and the package,
-and findings 27 to 36 come from that review.
+and findings 27 to 36 come from that review. The move of a waiting job
+between engines, the pick over the whole window and its growth to 32 entries
+were reviewed in the same way from the requirements, the specification and
+the change, by a reviewer who had no part in it, and findings 37 to 42 come
+from that review. The cases worked and found to hold as section 5.6 gives
+them were a move that meets the start, a kill, a result or an abort, aborts of
+either decode ring during and after a move, an LLR read error on a moved job
+and on a job dispatched ahead of it, duplicates, a full window and pool, every
+buffer held, reset in mid-move, and the small build's single engine.
 
 2. Findings
 ===========
@@ -308,12 +316,14 @@ be wrong or a target missed, and Minor otherwise.
        a full hit decode of about 1,200 cycles the bound job waits while the
        other engine runs out of work near the end of the queue.
      - Major
-     - None in this revision. Binding later would cost a slot preparation on
-       every early exit, and moving a bound job needs its LLRs again. The
-       idle split of the busy tests shows this tail as the main remaining
-       loss, and the miss is a known issue.
+     - Binding later would cost a slot preparation on every early exit, so a
+       bound job that has not started moves instead to the other engine when
+       that engine is idle with nothing left to bind, keeping its LLRs in its
+       rate-recovery buffer (section 5.6). The pick spans the whole reorder
+       window, which grew to 32 entries, because a long hit at the window
+       head otherwise kept the last jobs of a set out of the window.
      - ``perf_busy``, ``perf_busy_lat150`` (seed 1 in ``make test``, seeds
-       2 to 5 in ``make regress``)
+       2 to 21 in ``make regress``), ``move_tail``
    * - 33
      - Largest N first does not order jobs by decode length, because at P3 a
        hit at N 128 outlasts a noise-only decode at N 512.
@@ -327,7 +337,7 @@ be wrong or a target missed, and Minor otherwise.
        the window kept fewer hit payloads than entries.
      - Major
      - None needed in the design, because the window keeps a payload for each
-       of its 16 entries. Section 5.6 now says so.
+       of its entries (16 then, 32 now). Section 5.6 now says so.
      - ``search`` testbench (out-of-order dispatch with hits),
        ``dispatch_order``
    * - 35
@@ -345,3 +355,59 @@ be wrong or a target missed, and Minor otherwise.
      - See the fix of the descriptor fetch path in the DMA and the register
        block (section 5.7).
      - ``desc_read_after_write``, ``enable_clear``, ``regs`` testbench
+   * - 37
+     - The pool of 32 jobs was one array of 5,824 bits, above the limit of
+       4,096 bits for an array that the synthesis keeps in flops, so
+       ``make synth`` stopped.
+     - Major
+     - The pool's jobs are held as one vector, because every entry is compared
+       in each cycle and a RAM would not serve the pick.
+     - ``make synth``, ``make elab``
+   * - 38
+     - The window's hit payloads grew to 32 entries of 158 bits (5,056 bits),
+       which the RAM wrapper maps onto four register-file macros that the
+       search unit's layout does not place.
+     - Major
+     - The payload store is split into two halves of at most 4,096 bits, so
+       both stay in flops as the architecture gives for the window.
+     - ``make synth``, ``make pnr`` (search layout)
+   * - 39
+     - A move in the last cycles of a decode. The predicted rest at N 512 is
+       65 to 80 cycles above the real one, so with a move limit of 64 cycles a
+       job could move in the cycle in which the decode beside it ended and
+       start about 55 cycles later than on its own engine.
+     - Minor
+     - The move limit is 128 cycles, above the prediction's excess, so a job
+       moves at the end of a decode only when the decode ends early. Section
+       5.6 gives the outcome of that meeting.
+     - ``search`` testbench (move at the end of a decode), ``scl`` testbench
+       (move in the cycle of the decode's end), ``perf_busy``,
+       ``idle_beside_waiting_job`` assertion
+   * - 40
+     - A job dispatched just after a move goes to the engine that took the
+       moved job, because an engine that has not started its job reports no
+       remaining time, and the job can then wait behind the moved job's full
+       decode and move again.
+     - Minor
+     - None. Reporting the waiting job's predicted full decode instead would
+       overstate noise-only decodes about four times at P3 and send jobs
+       behind long hits. A job placed behind a moved job moves in turn when
+       the other engine goes idle, and the busy tests measure the result.
+     - ``perf_busy``, ``perf_busy_lat150``, ``move_tail``
+   * - 41
+     - The feed sizing of section 5.6 counted every buffer as a feed buffer,
+       although a buffer is now held from the end of its read-out until its
+       job starts, one beside each decoding engine and up to two per engine
+       while an engine waits to start. The area comparison with a third slot
+       no longer held with seven buffers.
+     - Minor
+     - Section 5.6 gives the rate with the feed buffers (five in the large
+       build) and the measured reason for seven.
+     - ``rrec`` testbench (rate over the feed buffers with jobs held until
+       they start)
+   * - 42
+     - The move also waits until the idle engine's last result has been taken
+       by the search unit, which section 5.6 did not list.
+     - Minor
+     - Section 5.6 lists the condition.
+     - ``search`` testbench (move beside a held result)

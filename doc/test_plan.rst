@@ -53,7 +53,9 @@ regs         Reset values, read/write, strobes, W1C, the same-cycle meetings
              fetch's path (request raised, held at the DMA port, waiting in
              the DMA, AR stalled) with no descriptor AR raised after the cycle
              after the write, and random aborts until at least 100 aborted
-             records
+             records, VERSION, and ENG_MOVED per engine with a read in the
+             cycle of its increment, the 2^32 wrap (the counter is forced
+             near the top) and reset in mid-traffic
 search       Directed and random search sets against a scoreboard written
              from the specification, with behavioural engines, memory and
              hit-write sinks, duplicates, skips, sizes 6 and 10, overflow,
@@ -78,7 +80,15 @@ rrec         Independent model of specification section 6.2 in all three
              request's cycle, late binds, every buffer taken before a bind),
              drops of unbound jobs and kills of bound ones at every distance
              from an abort, and the sustained rate of one buffer per job at
-             a read latency of 150 cycles
+             a read latency of 150 cycles, and in the large build buffers held
+             until the engine takes the job (2 to 4 cycles after the last row,
+             up to four held at once and taken out of order), a move that
+             reads the same LLRs into the new slot bit for bit (also moved
+             back, after a failed read, and ahead of a younger read), aborts
+             that meet a held buffer or come one and two cycles after a move,
+             reset with two buffers held, the sustained rate over the feed's
+             buffers (five large, three small), and in the small build no
+             buffer held and no move
 cons         Every A of 1 to 140 over E from K to 8,192 against the model's
              construction, construction cycles per N, encode constructions
              with parity-check positions (K 18 to 1,023, N up to 1,024, both
@@ -98,8 +108,17 @@ scl          Random jobs of every list size and N against the model's
              and an early-exit sweep over N 64 to 512, every list size and
              limits 0, 40, 600 and 65,535, each frame decoded with EE_DIS set
              and clear: every sort's smallest metric, all-failed flag and
-             decision to stop against the model, the stop point, and the
-             same hit, RNTI, payload and metric either way
+ decision to stop against the model, the stop point, and the
+             same hit, RNTI, payload and metric either way. Moves: a loaded
+             job beside a long decode moved at once and after 1 to 40
+             cycles (slot free in the next cycle, the moved pulse a cycle
+             later, never started and no result), a move of a job whose LLR
+             fetch failed, a move with a result held, a move in the cycle in
+             which the decode beside it ends, movable low under an abort of
+             the waiting job's ring and of the decoding job's ring, movable
+             and wait_slot checked against the slots in every cycle, a taken
+             pulse for every start and LLR-error return, and one waiting job
+             in eight moved at random
 sclsmoke     Noiseless round trips at every list size and N, padding, LLR
              error, noise-only misses, reset in mid-decode, cycle count
 enc          shm_enc with the real shm_cons against a bit-serial reference
@@ -235,9 +254,31 @@ cover_abort_stages    Aborts of rings 1, 0 and 2 swept over the life of PBCH,
                       CRC, transform and output with a second job queued
 cover_abort_maint     Abort of ring 3 with a FENCE waiting on a disabled ring,
                       and NOP reads met unread and in flight
-cover_desc_errors     Unmapped engine counter reads, then descriptor read
+cover_desc_errors     Unmapped counter reads, then descriptor read
                       errors on rings 0, 1 and 2, each ring restarted and a
                       job completed after it
+move_tail             Sets whose tails put long hits (A 140, N 512) beside N 512
+                      and N 128 noise that exits early, on the default bus and
+                      at read latency 150: records and hits against the model,
+                      ENG_JOBS and ENG_EARLY exact, ENG_BUSY within its bounds,
+                      every candidate's LLR beats read once, ENG_MOVED at least
+                      1 in the large build and 0 in the small build
+move_abort            Ring 0 aborted from 300 cycles before to 120 after the
+                      move of a reference pass, in three scenes (long hit
+                      behind a PBCH decode, PBCH behind a long hit, search job
+                      behind a long hit), with a PBCH job posted during the
+                      abort: every job once in ring order with its code, PBCH
+                      records exact, abort-done state, restart decodes again
+move_llr_error        An LLR read error on a long hit that waits behind a long
+                      decode, moves, precedes a move or leads the set: record
+                      by the expansion-order rule, ENG_JOBS and ENG_EARLY within
+                      the bounds of specification section 6.6, LLR beats read
+                      once
+window_deep           Sets of 17 to 48 expanded jobs with duplicates, sizes
+                      equal in A, an unused size in masks, E of 0, 20, 50 and
+                      above 8,192, shorter re-reads, LLR data held back, PBCH
+                      jobs beside and an overflow: records against the model,
+                      ENG_JOBS and ENG_EARLY exact
 perf_cycles           Cycles per candidate, N = 512, K = 164, list 8
 perf_busy             Engine busy fraction over 48 mixed candidates, hidden
                       DCIs and noise at p3 with its limit, every DCI found,
@@ -318,9 +359,9 @@ early-exit rules on noise-only candidates and reports figures only.
 ``make regress`` runs outside CI. It runs every unit testbench and every
 top-level test of ``make test`` on both builds with seeds 2 to 21
 (``REGRESS_SEEDS``), one run for each test, build and seed. Of the perf tests
-it runs only ``perf_busy`` and ``perf_busy_lat150``, on seeds 2 to 5
+it runs only ``perf_busy`` and ``perf_busy_lat150``, on the same seeds
 (``REGRESS_PERF_SEEDS``), and prints the lowest busy figure of each test and
-build. A unit testbench takes its
+build with the number of figures below 92%. A unit testbench takes its
 seed through ``+verilator+seed``. The harness takes it through ``--seed`` and
 ``+verilator+seed``, so the stimulus and the random initial state both change.
 A run passes under the rules of ``make test``. A run that exceeds its
@@ -415,11 +456,26 @@ formal-dma:delivery     as above                       k-induction, depth 3   Th
 formal-dma:cover        as above                       cover, depth 10        Two bursts in flight, a burst that ends at a
                                                                               4 KB boundary, and a request of client 0 or 1
                                                                               closed after a cancel dropped a later one.
+formal-move:prove       shm_search_dispatch, 2         k-induction, depth 4   No tag is in two places among the job register
+                        engines, 3 LLR buffers, 32     (smtbmc, Bitwuzla)     and the four slots, in the dispatch's records or
+                        tags                                                  in the engines. A bound job stays in exactly one
+                                                                              place until its release or an abort of its ring.
+                                                                              A job starts once, never on the engine it moved
+                                                                              from. A move leaves a decoding engine with a
+                                                                              loaded job beside it and a predicted rest above
+                                                                              128 cycles for an idle engine, and the job is
+                                                                              offered to the slot named.
+formal-move:cover       as above                       cover, depth 20        A move, one in the cycle in which the decode
+                                                                              beside it ends, a moved job released or
+                                                                              returning an LLR error from the engine that took
+                                                                              it, and a job that moves back.
+formal-move:feed        as above                       k-induction, depth 12  As prove, and no move while a dispatched job of
+                                                       (smtbmc, Bitwuzla)     a ring that is not aborting waits for a slot.
 ======================= ============================== ====================== ================================================
 
 The invariants that the induction steps of the window, DMA and tracker
-proofs need are listed in the table below. The lazy-copy proof keeps its
-own.
+proofs and of the move proof need are listed in the table below. The
+lazy-copy proof keeps its own.
 
 ======================= ==================================================================================
 Task                    Invariants
@@ -450,6 +506,14 @@ formal-ring:maint       appears on the maintenance ring only. A done slot was is
                         open read is the slot at the read pointer. The tracker is closed and the slots are
                         empty once an abort stops waiting. These come in addition to the invariants on
                         the tracker entries and slots that the order proof already had.
+formal-move:prove,      Every slot that the engine model occupies is busy in the dispatch, with the same tag
+formal-move:feed        and ring there and in the job copy kept for a move. Each result waits for a busy slot
+                        of its engine that the engine has freed and the dispatch has not killed, and every
+                        such slot has its result. A killed slot is busy and its ring aborted in the previous
+                        cycle. Each busy slot's tag points back to it, and all rings are 0 or 1. The job
+                        register targets a free slot. The queue pointers are one-hot, and the tags of
+                        undropped queue entries appear nowhere else. The watched tag's ring, start and move
+                        records agree with where it is.
 formal-progress:job,    The above, the wait counters of section 6.2 at most at their limits, quiet_q at
 formal-progress:maint   most 4, every open entry's recorded FENCE indices equal to the stable producer
                         indices, and the wait of the oldest descriptor plus its remaining time below 60.
@@ -504,6 +568,20 @@ in the shipped design.
   Each client numbers its requests in its tags, which the DMA only carries and
   compares with a cancel. Cancels, their tags and masks, and the enable are
   free.
+* Waiting-job move: an engine takes a job into a free slot, loads it after a
+  free number of cycles, and starts a loaded job of a ring that is not
+  aborting while it decodes nothing and its two-entry result buffer has room.
+  A decode ends after a free number of cycles, and a job with an LLR error
+  returns its result at its start. An engine is movable while it decodes a job
+  of a ring that is not aborting with such a job loaded beside it, and frees
+  that slot on eng_move_o. Under an abort the decode stops, a loaded slot is
+  freed at once and a loading one later, and waiting results are dropped.
+  Results are released oldest first, one a cycle, never under an abort of
+  their ring. An abort lasts until nothing of its ring is left in the dispatch
+  or the engines. The search pool offers no job while its ring aborts, and a
+  fetched job carries a tag not in use. The predicted rest, wait_slot when not
+  movable, the readiness of rate recovery and construction, priorities and the
+  other rings' aborts are free.
 
 The latencies of the progress proof are listed in the table below. A limit of
 one cycle means that the answer comes in the cycle of the request or in the
@@ -551,6 +629,10 @@ DMA bursts       outstanding_bound and ar_in_page (shm_dma_rd)                dm
 DMA delivery     issue_of_oldest, response_of_oldest and response_data        dma
                  (shm_fv_bind_dma.sv in shm_dma_rd), push_has_room
                  (shm_dma_rd_align)
+Dispatch move    move_tag_once, move_launched_kept, move_start_once,          search
+                 move_ports, move_from_decode, move_to_idle and move_lands
+                 (shm_fv_bind_move.sv in shm_search_dispatch, in the search
+                 testbench's file list)
 ================ ============================================================ ==========
 
 The progress assertion is checked only while the simulated environment has
@@ -566,7 +648,8 @@ beats at its offset, which is more than the proof's byte pattern per client.
 ----------------------
 
 Every task passes. The run time of each task is printed in the summary of
-``make formal``. The whole target, with its eight simulation runs, took 3
+``make formal``. The move proof's tasks took 16 s (prove), 240 s (cover) and
+367 s (feed) with one solver process each, run alone. The whole target, with its eight simulation runs, took 3
 minutes 20 seconds at ``-j8`` on the development machine, which other jobs
 shared (load average about 11 on 8 cores). The longest task is
 formal-dma:delivery (189 s).
@@ -585,7 +668,9 @@ The proofs have the following limits.
   stages, and takes the sorter and the feeder as free inputs. The flop stages
   and the channel stage are outside the pointer table and are not checked.
 * The reorder window is proved with 4 entries and the DMA with two bursts in
-  flight, against 16 and eight in the shipped builds.
+  flight, against 32 and eight in the shipped builds. The move proof runs the
+  dispatch with three LLR buffers, against seven in the large build, and with
+  engines and rate recovery written from the specification.
 * The progress bound of 60 cycles is the largest wait plus remaining time that
   the harness counts, not the longest wait. Bounded runs from reset reach a
   wait of 34 cycles and found none of 40 within 52 cycles.

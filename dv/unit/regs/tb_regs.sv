@@ -42,6 +42,7 @@ module tb_regs;
   localparam logic [31:0] COAL_TIMER = 32'h01C;
   localparam logic [31:0] ERR_STATUS = 32'h020;
   localparam logic [31:0] ERR_ADDR = 32'h024;
+  localparam logic [31:0] VERSION = 32'h028;
   localparam logic [31:0] CPL_BASE = 32'h200;
   localparam logic [31:0] CPL_SIZE = 32'h204;
   localparam logic [31:0] CPL_PROD = 32'h208;
@@ -59,6 +60,12 @@ module tb_regs;
   localparam int RING_CONS = 'h0C;
   localparam int RING_CTRL = 'h10;
   localparam int RING_STAT = 'h14;
+
+  function automatic logic [31:0] eng_reg(int e, int offset);
+    return 32'h300 + 32'(e) * 32'h10 + 32'(offset);
+  endfunction
+
+  localparam int ENG_MOVED = 'h0C;
 
   // ===========================================================================
   // Clock, reset, DUT
@@ -572,6 +579,13 @@ module tb_regs;
   int cw_lat_max = 12;
   int cw_err_pct = 0;
   bit cw_err_next = 1'b0;
+  bit cw_req_hold = 1'b0;
+  bit cw_dat_hold = 1'b0;
+
+  // cycles of the write responses with OKAY, and of each new record request
+  int unsigned commit_log[$];
+  int unsigned cw_req_log[$];
+  bit          cw_req_last;
 
   typedef struct {
     logic [31:0]  addr;
@@ -716,11 +730,14 @@ module tb_regs;
       cw_addr_q.delete();
       cw_rsp_q.delete();
       rewrite_pending = 1'b0;
+      cw_req_last     = 1'b0;
       cw_req_ready <= 1'b0;
       cw_dat_ready <= 1'b0;
       cw_rsp_valid <= 1'b0;
       cw_rsp       <= '0;
     end else begin
+      if (cw_req_valid && !cw_req_last) cw_req_log.push_back(cyc);
+      cw_req_last = cw_req_valid && !cw_req_ready;
       if (cw_req_valid && cw_req_ready) begin
         wr_t t;
         int unsigned cap;
@@ -748,8 +765,8 @@ module tb_regs;
           cpl_dat_cycle = cyc;
         end
       end
-      cw_req_ready <= ($urandom_range(99) < cw_ready_pct);
-      cw_dat_ready <= ($urandom_range(99) < cw_ready_pct);
+      cw_req_ready <= !cw_req_hold && ($urandom_range(99) < cw_ready_pct);
+      cw_dat_ready <= !cw_dat_hold && ($urandom_range(99) < cw_ready_pct);
 
       cw_rsp_valid <= 1'b0;
       if (cw_rsp_q.size() != 0 && cw_rsp_q[0].due <= cyc + 1) begin
@@ -778,6 +795,7 @@ module tb_regs;
           for (int b = 0; b < 16; b++) mem[t.addr+b] = t.data[8*b+:8];
           check_record(t.addr, t.data);
           commit_cycle = cyc + 1;
+          commit_log.push_back(commit_cycle);
         end
       end
     end
@@ -1068,26 +1086,52 @@ module tb_regs;
   // Engine status and counters
   // ===========================================================================
 
-  int unsigned eng_cnt[NE][3];
-  int unsigned eng_cnt_next[NE][3];
-  int unsigned eng_snap[NE][3];
+  int unsigned eng_cnt[NE][4];
+  int unsigned eng_cnt_next[NE][4];
+  int unsigned eng_snap[NE][4];
+
+  // The moved pulses are random until a directed test takes them over. It
+  // then asks for a number of pulses per engine, or one pulse on every
+  // engine in the cycle after each AR handshake, in which the register file
+  // reads.
+  bit                         moved_directed = 1'b0;
+  int unsigned                moved_left[NE];
+  bit                         moved_on_read = 1'b0;
+
+  // preset of ENG_MOVED, copied into the model at the next edge
+  bit                         moved_preset_valid = 1'b0;
+  logic        [NE-1:0][31:0] moved_preset;
 
   always_comb begin
     for (int e = 0; e < NE; e++) begin
       eng_cnt_next[e][0] = eng_cnt[e][0] + 32'(eng_status[e].active);
       eng_cnt_next[e][1] = eng_cnt[e][1] + 32'(eng_status[e].job_done);
       eng_cnt_next[e][2] = eng_cnt[e][2] + 32'(eng_status[e].early_exit);
+      eng_cnt_next[e][3] = eng_cnt[e][3] + 32'(eng_status[e].moved);
     end
   end
 
   always @(posedge clk) begin
     for (int e = 0; e < NE; e++) begin
       for (int k = 0; k < 3; k++) eng_cnt[e][k] <= rst_ni ? eng_cnt_next[e][k] : 0;
+      eng_cnt[e][3] <= !rst_ni ? 0 : moved_preset_valid ? moved_preset[e] : eng_cnt_next[e][3];
       eng_status[e].active     <= ($urandom_range(1) == 1);
       eng_status[e].job_done   <= ($urandom_range(9) == 0);
       eng_status[e].early_exit <= ($urandom_range(19) == 0);
       eng_status[e].slot_free  <= '0;
       eng_status[e].remaining  <= '0;
+      eng_status[e].movable    <= 1'b0;
+      eng_status[e].wait_slot  <= 1'b0;
+      eng_status[e].taken      <= '0;
+
+      if (!moved_directed) begin
+        eng_status[e].moved <= ($urandom_range(7) == 0);
+      end else if (moved_left[e] != 0) begin
+        eng_status[e].moved <= 1'b1;
+        moved_left[e]--;
+      end else begin
+        eng_status[e].moved <= moved_on_read && lite_req.ar_valid && lite_rsp.ar_ready;
+      end
     end
   end
 
@@ -1134,6 +1178,123 @@ module tb_regs;
   end
 
   // ===========================================================================
+  // Interrupt coalescing model
+  // ===========================================================================
+
+  // IRQ_STATUS.CPL as the register holds it in each cycle. A completion counts
+  // in the cycle of its write response, and a register write acts at the end of
+  // the cycle after the one in which it is accepted. A read accepted in cycle a
+  // returns the value held in a + 1, so the values of the last cycles are kept.
+  localparam int CoalHistory = 256;
+
+  typedef struct {
+    int unsigned at;
+    logic [11:2] word;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } reg_write_t;
+
+  reg_write_t         model_writes    [$];
+  reg_write_t         model_next;
+  bit                 model_aw_seen;
+  bit                 model_w_seen;
+  logic        [15:0] model_coal_count;
+  logic        [23:0] model_coal_timer;
+  logic        [ 2:0] model_irq_enable;
+  int unsigned        model_pending;
+  bit                 model_armed;
+  int unsigned        model_oldest;
+  bit                 model_cpl;
+  bit                 model_cpl_held  [CoalHistory];
+
+  function automatic logic [31:0] strobed(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      model_writes.delete();
+      model_aw_seen    = 1'b0;
+      model_w_seen     = 1'b0;
+      model_coal_count = 16'd1;
+      model_coal_timer = '0;
+      model_irq_enable = '0;
+      model_pending    = 0;
+      model_armed      = 1'b0;
+      model_oldest     = 0;
+      model_cpl        = 1'b0;
+      foreach (model_cpl_held[i]) model_cpl_held[i] = 1'b0;
+    end else begin
+      bit          commit;
+      bit          fire;
+      bit          clear;
+      int unsigned limit;
+
+      // irq_o wherever CPL decides it
+      if (model_irq_enable[0] && model_cpl && !irq) begin
+        fail("irq_o low with IRQ_STATUS.CPL and IRQ_ENABLE.CPL set");
+      end
+      if (model_irq_enable == 3'b001 && !model_cpl && irq) begin
+        fail("irq_o high with IRQ_STATUS.CPL clear and only CPL enabled");
+      end
+
+      // count and timer in this cycle
+      commit = cw_rsp_valid && !cw_rsp.err;
+      limit  = (model_coal_count == 16'd0) ? 1 : 32'(model_coal_count);
+      fire   = (model_pending + 32'(commit) >= limit) ||
+          (model_armed && model_coal_timer != '0 && cyc - model_oldest >= 32'(model_coal_timer));
+      if (fire) begin
+        model_pending = 0;
+        model_armed   = 1'b0;
+      end else if (commit) begin
+        model_pending++;
+        if (!model_armed) begin
+          model_armed  = 1'b1;
+          model_oldest = cyc;
+        end
+      end
+
+      // writes acting at the end of this cycle
+      clear = 1'b0;
+      while (model_writes.size() != 0 && model_writes[0].at == cyc) begin
+        reg_write_t w;
+        w = model_writes.pop_front();
+        if (w.word == IRQ_STATUS[11:2]) clear = w.strb[0] && w.data[0];
+        if (w.word == IRQ_ENABLE[11:2]) begin
+          model_irq_enable = 3'(strobed({29'b0, model_irq_enable}, w.data, w.strb));
+        end
+        if (w.word == COAL_COUNT[11:2]) begin
+          model_coal_count = 16'(strobed({16'b0, model_coal_count}, w.data, w.strb));
+        end
+        if (w.word == COAL_TIMER[11:2]) begin
+          model_coal_timer = 24'(strobed({8'b0, model_coal_timer}, w.data, w.strb));
+        end
+      end
+      model_cpl = (model_cpl && !clear) || fire;
+      model_cpl_held[(cyc+1)%CoalHistory] = model_cpl;
+
+      // writes accepted in this cycle
+      if (lite_req.aw_valid && lite_rsp.aw_ready) begin
+        model_aw_seen   = 1'b1;
+        model_next.word = lite_req.aw.addr[11:2];
+      end
+      if (lite_req.w_valid && lite_rsp.w_ready) begin
+        model_w_seen    = 1'b1;
+        model_next.data = lite_req.w.data;
+        model_next.strb = lite_req.w.strb;
+      end
+      if (model_aw_seen && model_w_seen) begin
+        model_next.at = cyc + 1;
+        model_writes.push_back(model_next);
+        model_aw_seen = 1'b0;
+        model_w_seen  = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Register driver
   // ===========================================================================
 
@@ -1142,10 +1303,12 @@ module tb_regs;
 
   task automatic bus_read(input logic [31:0] addr, output logic [31:0] data,
                           output logic [1:0] resp);
+    int unsigned accepted;
     lite_req.ar_valid <= 1'b1;
     lite_req.ar.addr  <= addr;
     lite_req.ar.prot  <= '0;
     do @(posedge clk); while (!lite_rsp.ar_ready);
+    accepted = cyc;
     eng_snap = eng_cnt_next;
     lite_req.ar_valid <= 1'b0;
     do begin
@@ -1155,6 +1318,10 @@ module tb_regs;
     data = lite_rsp.r.data;
     resp = lite_rsp.r.resp;
     lite_req.r_ready <= 1'b0;
+    if (addr[11:2] == IRQ_STATUS[11:2] && resp == SHM_AXI_OKAY) begin
+      check_eq("IRQ_STATUS.CPL against the coalescing model", 64'(data[0]),
+               64'(model_cpl_held[(accepted+1)%CoalHistory]));
+    end
   endtask
 
   task automatic wait_b(input int unsigned later, output logic [1:0] resp);
@@ -1263,6 +1430,13 @@ module tb_regs;
     check_eq($sformatf("write response at 0x%0h", addr), 64'(resp), 64'(SHM_AXI_OKAY));
   endtask
 
+  task automatic wr_bytes(input logic [31:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb);
+    logic [1:0] resp;
+    lite_write_mode(addr, data, strb, $urandom_range(2), $urandom_range(3), resp);
+    check_eq($sformatf("write response at 0x%0h", addr), 64'(resp), 64'(SHM_AXI_OKAY));
+  endtask
+
   task automatic rd(input logic [31:0] addr, output logic [31:0] data);
     logic [1:0] resp;
     lite_read(addr, data, resp);
@@ -1290,6 +1464,22 @@ module tb_regs;
     lite_req.aw_valid <= 1'b0;
     lite_req.w_valid  <= 1'b0;
     wait_b(cyc, resp);
+  endtask
+
+  // AR handshake exactly at edge h, R taken at once
+  task automatic read_at(input logic [31:0] addr, input int unsigned h, output logic [31:0] data);
+    if (cyc >= h - 1) fail("read_at scheduled too late");
+    while (cyc != h - 1) @(posedge clk);
+    lite_req.ar_valid <= 1'b1;
+    lite_req.ar.addr  <= addr;
+    lite_req.ar.prot  <= '0;
+    @(posedge clk);
+    if (!lite_rsp.ar_ready) fail("read_at not accepted at once");
+    lite_req.ar_valid <= 1'b0;
+    lite_req.r_ready  <= 1'b1;
+    do @(posedge clk); while (!lite_rsp.r_valid);
+    data = lite_rsp.r.data;
+    lite_req.r_ready <= 1'b0;
   endtask
 
   task automatic idle_cycles(int n);
@@ -1645,6 +1835,7 @@ module tb_regs;
     rd_check(COAL_TIMER, 0);
     rd_check(ERR_STATUS, 0);
     rd_check(ERR_ADDR, 0);
+    rd_check(VERSION, 32'h0001_0000);
     for (int r = 0; r < 4; r++) begin
       rd_check(ring_reg(r, RING_BASE), 0);
       rd_check(ring_reg(r, RING_SIZE), 1);
@@ -1663,9 +1854,9 @@ module tb_regs;
     // unmapped offsets answer SLVERR and read zero
     for (int i = 0; i < 12; i++) begin
       logic [31:0] a;
-      a = (i == 0) ? 32'h028 : (i == 1) ? 32'h0FC : (i == 2) ? 32'h118 : (i == 3) ? 32'h11C :
+      a = (i == 0) ? 32'h02C : (i == 1) ? 32'h0FC : (i == 2) ? 32'h118 : (i == 3) ? 32'h11C :
           (i == 4) ? 32'h180 : (i == 5) ? 32'h1E0 : (i == 6) ? 32'h218 : (i == 7) ? 32'h2FC :
-          (i == 8) ? 32'h30C : (i == 9) ? 32'h400 : (i == 10) ? 32'hFFC : 32'h300 + 32'h10 * NE;
+          (i == 8) ? 32'h3FC : (i == 9) ? 32'h400 : (i == 10) ? 32'hFFC : 32'h300 + 32'h10 * NE;
       lite_read(a, data, resp);
       check_eq($sformatf("unmapped read response at 0x%0h", a), 64'(resp), 64'(SHM_AXI_SLVERR));
       check_eq($sformatf("unmapped read data at 0x%0h", a), 64'(data), 0);
@@ -1675,7 +1866,7 @@ module tb_regs;
 
     // engine counters of the build's engines are mapped
     for (int e = 0; e < NE; e++) begin
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < 4; k++) begin
         lite_read(32'h300 + 32'h10 * e + 4 * k, data, resp);
         check_eq("engine counter response", 64'(resp), 0);
         check_eq($sformatf("engine %0d counter %0d", e, k), 64'(data), 64'(eng_snap[e][k]));
@@ -1732,6 +1923,10 @@ module tb_regs;
     rd_check(CPL_PROD, 0);
     wr(ID, 0);
     rd_check(ID, 32'h5348_4D53);
+    wr(VERSION, 32'hFFFF_FFFF);
+    rd_check(VERSION, 32'h0001_0000);
+    wr(VERSION, 0);
+    rd_check(VERSION, 32'h0001_0000);
     wr(ERR_ADDR, 32'hFFFF_FFFF);
     rd_check(ERR_ADDR, 0);
     wr(IRQ_STATUS, 7);
@@ -1794,6 +1989,125 @@ module tb_regs;
     wr(COAL_TIMER, 0);
   endtask
 
+  // Address bits [1:0] select nothing. Every access goes to the word with
+  // them cleared, and byte strobes act on that word as given.
+  task automatic test_unaligned();
+    logic [31:0] words[$];
+    logic [31:0] unmapped[4];
+    logic [31:0] aligned;
+    logic [31:0] data;
+    logic [31:0] ring_ctrl;
+    logic [ 1:0] resp;
+
+    drain(20000);
+    words = '{ID, BUILD_REG, CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE, COAL_COUNT, COAL_TIMER,
+              ERR_STATUS, ERR_ADDR, VERSION, CPL_BASE, CPL_SIZE, CPL_PROD, CPL_CONS, CPL_CTRL,
+              CPL_STAT};
+    for (int r = 0; r < 4; r++) begin
+      for (int offset = RING_BASE; offset <= RING_STAT; offset += 4) begin
+        words.push_back(ring_reg(r, offset));
+      end
+    end
+
+    // reads
+    foreach (words[i]) begin
+      rd(words[i], aligned);
+      for (int low = 1; low < 4; low++) begin
+        rd(words[i] | 32'(low), data);
+        check_eq($sformatf("read of 0x%03h", words[i] | 32'(low)), 64'(data), 64'(aligned));
+      end
+    end
+    for (int e = 0; e < NE; e++) begin
+      for (int k = 0; k < 4; k++) begin
+        for (int low = 1; low < 4; low++) begin
+          lite_read(eng_reg(e, 4 * k) | 32'(low), data, resp);
+          check_eq("engine counter response", 64'(resp), 64'(SHM_AXI_OKAY));
+          check_eq($sformatf("engine %0d counter %0d at byte %0d", e, k, low), 64'(data),
+                   64'(eng_snap[e][k]));
+        end
+      end
+    end
+
+    // read-write registers, whole words and single bytes
+    wr_bytes(IRQ_ENABLE | 32'h1, 32'h5, 4'hF);
+    rd_check(IRQ_ENABLE, 32'h5);
+    wr(IRQ_ENABLE, 0);
+    wr_bytes(COAL_COUNT | 32'h2, 32'h1234, 4'hF);
+    rd_check(COAL_COUNT, 32'h1234);
+    wr(COAL_COUNT, 1);
+    wr_bytes(COAL_TIMER | 32'h3, 32'hAB_CDEF, 4'hF);
+    rd_check(COAL_TIMER, 32'hAB_CDEF);
+    wr_bytes(COAL_TIMER | 32'h2, 32'h0055_0000, 4'b0100);
+    rd_check(COAL_TIMER, 32'h55_CDEF);
+    wr_bytes(COAL_TIMER | 32'h1, 32'h0000_9900, 4'b0010);
+    rd_check(COAL_TIMER, 32'h55_99EF);
+    wr(COAL_TIMER, 0);
+    wr(ring_reg(2, RING_CTRL), 0);
+    wr_bytes(ring_reg(2, RING_BASE) | 32'h1, 32'h0004_5680, 4'hF);
+    rd_check(ring_reg(2, RING_BASE), 32'h0004_5680);
+    wr(ring_reg(2, RING_BASE), ring_base[2]);
+    wr_bytes(ring_reg(2, RING_CTRL) | 32'h2, 32'h20, 4'hF);
+    rd_check(ring_reg(2, RING_CTRL), 32'h20);
+    check_eq("priority written at an unaligned address", 64'(ring_prio[2]), 2);
+    wr(ring_reg(2, RING_CTRL), 32'h1);
+    wr(CPL_CTRL, 0);
+    wr_bytes(CPL_BASE | 32'h2, 32'h000A_0000, 4'hF);
+    rd_check(CPL_BASE, 32'h000A_0000);
+    wr(CPL_BASE, cpl_base);
+    wr(CPL_CTRL, 1);
+
+    // read-only registers ignore the write and answer OKAY
+    wr_bytes(ID | 32'h2, 0, 4'hF);
+    rd_check(ID, 32'h5348_4D53);
+    wr_bytes(CPL_PROD | 32'h1, 32'hFFFF, 4'hF);
+    rd_check(CPL_PROD, committed_total & 32'hFFFF);
+
+    // doorbell, CPL_CONS and IRQ_STATUS.CPL clear
+    wr(IRQ_STATUS, 1);
+    post(3, SHM_DESC_NOP);
+    prod_rung[3] = posted_total[3];
+    wr_bytes(ring_reg(3, RING_PROD) | 32'h2, posted_total[3] & 32'hFFFF, 4'hF);
+    while (outstanding() != 0) @(posedge clk);
+    idle_cycles(4);
+    rd(IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.CPL after a completion", 64'(data[0]), 1);
+    wr_bytes(IRQ_STATUS | 32'h3, 1, 4'hF);
+    rd(IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.CPL cleared at byte 3", 64'(data[0]), 0);
+    cons_written = committed_total;
+    wr_bytes(CPL_CONS | 32'h1, cons_written & 32'hFFFF, 4'hF);
+    rd_check(CPL_CONS, cons_written & 32'hFFFF);
+
+    // ABORT by its byte, then ABORT_DONE clear and restart
+    ring_ctrl = ring_ctrl_shadow[1];
+    prepare_abort(1);
+    wr_bytes(ring_reg(1, RING_CTRL) | 32'h1, 32'h100, 4'b0010);
+    wait_abort_done(1);
+    rd_check(ring_reg(1, RING_CTRL), ring_ctrl);
+    wr_bytes(ring_reg(1, RING_STAT) | 32'h2, 32'h4, 4'hF);
+    rd_check(ring_reg(1, RING_STAT), 1);
+    wr_bytes(ring_reg(1, RING_STAT) | 32'h3, 32'h1, 4'hF);
+    rd_check(ring_reg(1, RING_STAT), 0);
+    wr_bytes(IRQ_STATUS | 32'h1, 32'h4, 4'hF);
+    rd(IRQ_STATUS, data);
+    check_eq("IRQ_STATUS.ABORT cleared at byte 1", 64'(data[2]), 0);
+    post(1, SHM_DESC_NOP);
+    doorbell(1);
+    drain(20000);
+
+    // unmapped words stay unmapped whatever the low bits
+    unmapped = '{32'h02D, 32'h21A, 32'h3FF, (32'h300 + 32'h10 * NE) | 32'h2};
+    foreach (unmapped[i]) begin
+      lite_read(unmapped[i], data, resp);
+      check_eq($sformatf("unmapped read response at 0x%0h", unmapped[i]), 64'(resp),
+               64'(SHM_AXI_SLVERR));
+      check_eq($sformatf("unmapped read data at 0x%0h", unmapped[i]), 64'(data), 0);
+      lite_write_mode(unmapped[i], 32'hFFFF_FFFF, 4'hF, 0, 0, resp);
+      check_eq($sformatf("unmapped write response at 0x%0h", unmapped[i]), 64'(resp),
+               64'(SHM_AXI_SLVERR));
+    end
+  endtask
+
   // counter reads return the value before that cycle's increment
   task automatic test_counters();
     logic [31:0] data;
@@ -1801,11 +2115,80 @@ module tb_regs;
       int e;
       int k;
       e = $urandom_range(NE - 1);
-      k = $urandom_range(2);
+      k = $urandom_range(3);
       rd(32'h300 + 32'h10 * e + 4 * k, data);
       check_eq($sformatf("engine %0d counter %0d", e, k), 64'(data), 64'(eng_snap[e][k]));
       idle_cycles($urandom_range(40));
     end
+  endtask
+
+  task automatic wait_moved();
+    for (int e = 0; e < NE; e++) begin
+      while (moved_left[e] != 0) @(posedge clk);
+    end
+    idle_cycles(2);
+  endtask
+
+  task automatic test_eng_moved();
+    logic [31:0] count[NE];
+    logic [31:0] data;
+    moved_directed = 1'b1;
+    idle_cycles(2);
+
+    // pulses of one engine reach its own counter alone
+    for (int e = 0; e < NE; e++) begin
+      for (int i = 0; i < NE; i++) rd(eng_reg(i, ENG_MOVED), count[i]);
+      moved_left[e] = 5 + e;
+      wait_moved();
+      for (int i = 0; i < NE; i++) begin
+        logic [31:0] expected;
+        expected = count[i] + ((i == e) ? 32'(5 + e) : 32'd0);
+        rd(eng_reg(i, ENG_MOVED), data);
+        check_eq($sformatf("ENG_MOVED of engine %0d after %0d pulses on engine %0d", i, 5 + e, e),
+                 64'(data), 64'(expected));
+        check_eq($sformatf("ENG_MOVED of engine %0d against the model", i), 64'(data),
+                 64'(eng_snap[i][3]));
+      end
+    end
+
+    // a write leaves the count alone
+    for (int e = 0; e < NE; e++) begin
+      rd(eng_reg(e, ENG_MOVED), count[e]);
+      wr(eng_reg(e, ENG_MOVED), 32'hFFFF_FFFF);
+      wr(eng_reg(e, ENG_MOVED), 0);
+      rd_check(eng_reg(e, ENG_MOVED), count[e]);
+    end
+
+    // a read in the cycle of an increment returns the count before it
+    for (int e = 0; e < NE; e++) begin
+      rd(eng_reg(e, ENG_MOVED), count[e]);
+      moved_on_read = 1'b1;
+      rd(eng_reg(e, ENG_MOVED), data);
+      moved_on_read = 1'b0;
+      check_eq($sformatf("ENG_MOVED of engine %0d read beside its increment", e), 64'(data),
+               64'(count[e]));
+      check_eq("ENG_MOVED read beside its increment against the model", 64'(data),
+               64'(eng_snap[e][3]));
+      rd_check(eng_reg(e, ENG_MOVED), count[e] + 1);
+    end
+
+    // 2^32 pulses are out of reach, so the counters are forced near the top
+    // for one edge. The flops keep the value after the release.
+    for (int e = 0; e < NE; e++) moved_preset[e] = 32'hFFFF_FFFD + 32'(e);
+    @(negedge clk);
+    force u_dut.u_csr.eng_moved_q = moved_preset;
+    moved_preset_valid = 1'b1;
+    @(negedge clk);
+    release u_dut.u_csr.eng_moved_q;
+    moved_preset_valid = 1'b0;
+    for (int e = 0; e < NE; e++) rd_check(eng_reg(e, ENG_MOVED), moved_preset[e]);
+    for (int e = 0; e < NE; e++) moved_left[e] = 4;
+    wait_moved();
+    for (int e = 0; e < NE; e++) begin
+      rd_check(eng_reg(e, ENG_MOVED), 32'd1 + 32'(e));
+    end
+
+    moved_directed = 1'b0;
   endtask
 
   task automatic test_prefetch();
@@ -1940,6 +2323,136 @@ module tb_regs;
     check_eq("rewrite address", 64'(cpl_err_addr),
              64'(32'(cpl_base + 16 * (prior & ((1 << cpl_log) - 1)))));
     drain(20000);
+  endtask
+
+  // After a completion write error with the ring disabled, software moves the
+  // ring and then enables and restarts it, in either order. The failed record
+  // goes out first, at the new CPL_BASE.
+  task automatic recover_moved_cpl(bit restart_first, int unsigned target);
+    int unsigned shown;
+    rd_check(CPL_STAT, 1);
+    rd_check(ERR_ADDR, cpl_err_addr);
+    cpl_err_flag = 1'b0;
+    wr(ERR_STATUS, 1);
+    wr(IRQ_STATUS, 2);
+    cpl_base = ((cpl_base & 32'hFFFF_0000) ^ 32'h0010_0000) + 32'h10 * $urandom_range(255);
+    wr(CPL_BASE, cpl_base);
+    rd_check(CPL_BASE, cpl_base);
+    shown = cw_req_log.size();
+    wr(restart_first ? CPL_STAT : CPL_CTRL, 1);
+    idle_cycles(100);
+    check_eq("record write with the ring disabled or stopped", 64'(cw_req_log.size()),
+             64'(shown));
+    wr(restart_first ? CPL_CTRL : CPL_STAT, 1);
+    while (committed_total < target) @(posedge clk);
+  endtask
+
+  // CPL_CTRL.EN cleared while a record write is under way. The write
+  // completes, CPL_PROD counts it on OKAY, and no other record write starts
+  // until the ring is enabled again.
+  task automatic test_cpl_disable_in_write();
+    int unsigned prior;
+    int unsigned shown;
+    int unsigned h;
+    int unsigned seen[3];
+
+    // request, data or response held over the clear
+    for (int err = 0; err < 2; err++) begin
+      for (int phase = 0; phase < 3; phase++) begin
+        consume();
+        prior       = committed_total;
+        cw_req_hold = (phase == 0);
+        cw_dat_hold = (phase <= 1);
+        cw_lat_min  = (phase == 2) ? 40 : 1;
+        cw_lat_max  = (phase == 2) ? 40 : 12;
+        cw_err_next = (err != 0);
+        for (int i = 0; i < 3; i++) post(3, SHM_DESC_NOP);
+        doorbell(3);
+        case (phase)
+          0: while (!cw_req_valid) @(posedge clk);
+          1: while (cw_addr_q.size() == 0) @(posedge clk);
+          default: while (cw_rsp_q.size() == 0) @(posedge clk);
+        endcase
+        idle_cycles(1);
+        shown = cw_req_log.size();
+        wr(CPL_CTRL, 0);
+        if (phase == 0 && !cw_req_valid) fail("record request withdrawn after CPL_CTRL.EN clear");
+        idle_cycles(20);
+        cw_req_hold = 1'b0;
+        cw_dat_hold = 1'b0;
+        while (committed_total == prior && !cpl_err_flag) @(posedge clk);
+        idle_cycles(200);
+        check_eq($sformatf("record requests after CPL_CTRL.EN clear, phase %0d", phase),
+                 64'(cw_req_log.size()), 64'(shown));
+        check_eq("records written over CPL_CTRL.EN clear", 64'(committed_total - prior),
+                 (err != 0) ? 0 : 1);
+        rd_check(CPL_PROD, committed_total & 32'hFFFF);
+        if (err != 0) recover_moved_cpl(phase[0], prior + 1);
+        else wr(CPL_CTRL, 1);
+        drain(20000);
+      end
+    end
+    cw_lat_min = 1;
+    cw_lat_max = 12;
+
+    // Clear accepted in cycle h, swept across the forming of a record. The
+    // request is then raised before h, after h or not until EN is set again.
+    desc_lat_min   = 10;
+    desc_lat_max   = 10;
+    desc_gaps      = 1'b0;
+    desc_ready_pct = 100;
+    ar_stall_fix   = 0;
+    desc_wait_fix  = 0;
+    cw_ready_pct   = 100;
+    cw_lat_min     = 20;
+    cw_lat_max     = 20;
+    seen           = '{0, 0, 0};
+    for (int offset = 2; offset < 32; offset++) begin
+      int unsigned n;
+      int unsigned after;
+      consume();
+      prior = committed_total;
+      cw_err_next = offset[0];
+      cw_req_log.delete();
+      n = fetch_log.size();
+      post(3, SHM_DESC_NOP);
+      post(3, SHM_DESC_NOP);
+      doorbell(3);
+      while (fetch_log.size() == n) @(posedge clk);
+      h = fetch_cycle + 32'(offset);
+      write_at(CPL_CTRL, 0, h);
+      idle_cycles(150);
+      after = 0;
+      foreach (cw_req_log[i]) after += 32'(cw_req_log[i] > h);
+      if (after > 1) fail($sformatf("%0d record requests after CPL_CTRL.EN clear", after));
+      check_eq("records written over a swept CPL_CTRL.EN clear", 64'(committed_total - prior),
+               64'(cpl_err_flag ? 0 : cw_req_log.size()));
+      rd_check(CPL_PROD, committed_total & 32'hFFFF);
+      if (cw_req_log.size() == 0) seen[2]++;
+      else if (after != 0) seen[1]++;
+      else seen[0]++;
+      if (cpl_err_flag) begin
+        recover_moved_cpl(offset[1], prior + 1);
+      end else begin
+        cw_err_next = 1'b0;
+        wr(CPL_CTRL, 1);
+      end
+      drain(20000);
+    end
+    $display("completion ring disabled: request before the clear %0d, after it %0d, held %0d",
+             seen[0], seen[1], seen[2]);
+    foreach (seen[i]) begin
+      if (seen[i] == 0) fail($sformatf("CPL_CTRL.EN clear sweep never met case %0d", i));
+    end
+    desc_lat_min   = 2;
+    desc_lat_max   = 20;
+    desc_gaps      = 1'b1;
+    desc_ready_pct = 80;
+    ar_stall_fix   = -1;
+    desc_wait_fix  = -1;
+    cw_ready_pct   = 80;
+    cw_lat_min     = 1;
+    cw_lat_max     = 12;
   endtask
 
   task automatic test_fence();
@@ -2082,6 +2595,7 @@ module tb_regs;
     desc_lat_max = 10;
     desc_gaps = 1'b0;
     desc_ready_pct = 100;
+    ar_stall_fix = 0;
     for (int reg_sel = 0; reg_sel < 2; reg_sel++) begin
       int unsigned n;
       logic [31:0] target;
@@ -2104,6 +2618,208 @@ module tb_regs;
     desc_lat_max = 20;
     desc_gaps = 1'b1;
     desc_ready_pct = 80;
+    ar_stall_fix = -1;
+  endtask
+
+  // n NOPs on ring 3, with the cycles of the first and last write responses
+  task automatic complete_nops(int n, output int unsigned first, output int unsigned last);
+    int unsigned target;
+    consume();
+    target = committed_total + 32'(n);
+    commit_log.delete();
+    for (int i = 0; i < n; i++) post(3, SHM_DESC_NOP);
+    doorbell(3);
+    while (committed_total < target) @(posedge clk);
+    first = commit_log[0];
+    last  = commit_log[commit_log.size()-1];
+  endtask
+
+  // irq_o, with IRQ_ENABLE.CPL alone, first high in cycle at
+  task automatic expect_rise(int unsigned at, string what);
+    while (cyc <= at + 2) @(posedge clk);
+    check_eq(what, 64'(irq_rise), 64'(at));
+  endtask
+
+  task automatic clear_cpl();
+    wr(IRQ_STATUS, 1);
+    if (irq) fail("irq_o high after IRQ_STATUS.CPL was cleared");
+    irq_rise = 0;
+  endtask
+
+  // COAL_COUNT written at or below the completions already counted sets CPL
+  // from the second cycle after the write is accepted
+  task automatic test_coal_count_lowered();
+    int unsigned first;
+    int unsigned last;
+    int unsigned h;
+    logic [31:0] data;
+    // new COAL_COUNT, read cycle after the write, whether it fires
+    int cases[][3] = '{'{3, 1, 1}, '{3, 2, 1}, '{5, 2, 1}, '{0, 1, 1}, '{6, 2, 0}};
+    int b_ready_was;
+
+    b_ready_was = b_ready_pct;
+    b_ready_pct = 100;
+    wr(IRQ_ENABLE, 1);
+
+    // timer off, five completions counted against 100
+    foreach (cases[i]) begin
+      wr(COAL_TIMER, 0);
+      wr(COAL_COUNT, 100);
+      clear_cpl();
+      complete_nops(5, first, last);
+      idle_cycles(20);
+      if (irq_rise != 0) fail("CPL set before COAL_COUNT was lowered");
+      h = cyc + 4;
+      fork
+        write_at(COAL_COUNT, 32'(cases[i][0]), h);
+        read_at(IRQ_STATUS, h + 32'(cases[i][1]), data);
+      join
+      check_eq($sformatf("IRQ_STATUS.CPL read %0d cycles after COAL_COUNT %0d over 5 counted",
+                         cases[i][1], cases[i][0]), 64'(data[0]),
+               64'(cases[i][2] != 0 && cases[i][1] >= 2));
+      if (cases[i][2] != 0) begin
+        expect_rise(h + 3, $sformatf("irq_o after COAL_COUNT %0d over 5 counted", cases[i][0]));
+      end else begin
+        idle_cycles(50);
+        check_eq("no CPL with COAL_COUNT above the count", 64'(irq_rise), 0);
+        complete_nops(1, first, last);
+        expect_rise(last + 1, "irq_o at the completion that reaches COAL_COUNT");
+      end
+    end
+
+    // timer on, the count fires first and restarts the timer
+    wr(COAL_TIMER, 400);
+    wr(COAL_COUNT, 100);
+    clear_cpl();
+    complete_nops(3, first, last);
+    h = cyc + 4;
+    if (h + 10 > first + 400) fail("completions too slow for the timer case");
+    write_at(COAL_COUNT, 2, h);
+    expect_rise(h + 3, "irq_o after COAL_COUNT 2 over 3 counted, timer running");
+    clear_cpl();
+    while (cyc < first + 450) @(posedge clk);
+    check_eq("timer restarted by the count", 64'(irq_rise), 0);
+
+    // timer on, count lowered but not reached
+    wr(COAL_COUNT, 100);
+    clear_cpl();
+    complete_nops(3, first, last);
+    h = cyc + 4;
+    write_at(COAL_COUNT, 4, h);
+    expect_rise(first + 401, "irq_o by the timer after COAL_COUNT 4 over 3 counted");
+
+    clear_cpl();
+    wr(COAL_TIMER, 0);
+    wr(COAL_COUNT, 1);
+    wr(IRQ_ENABLE, 0);
+    b_ready_pct = b_ready_was;
+  endtask
+
+  // COAL_TIMER written at or below the time already waited, or from 0
+  task automatic test_coal_timer_lowered();
+    int unsigned first;
+    int unsigned last;
+    int unsigned h;
+    int unsigned waited;
+    int unsigned value;
+    int b_ready_was;
+
+    b_ready_was = b_ready_pct;
+    b_ready_pct = 100;
+    wr(IRQ_ENABLE, 1);
+    wr(COAL_COUNT, 100);
+    // 0: below the time waited, 1: equal to it, 2: one above, 3: from 0
+    for (int kind = 0; kind < 4; kind++) begin
+      wr(COAL_TIMER, (kind == 3) ? 0 : 1000);
+      clear_cpl();
+      complete_nops(1, first, last);
+      idle_cycles(150);
+      h = cyc + 4;
+      // the register holds the new value from h + 2
+      waited = h + 2 - first;
+      value = (kind == 0) ? waited - 60 : (kind == 1) ? waited : (kind == 2) ? waited + 1 : 100;
+      write_at(COAL_TIMER, value, h);
+      expect_rise((kind == 2) ? h + 4 : h + 3, $sformatf(
+                  "irq_o after COAL_TIMER %0d with %0d cycles waited", value, waited));
+    end
+    clear_cpl();
+    wr(COAL_TIMER, 0);
+    wr(COAL_COUNT, 1);
+    wr(IRQ_ENABLE, 0);
+    b_ready_pct = b_ready_was;
+  endtask
+
+  // The count and the timer restart each time CPL is set, also when it is
+  // still set. Each case leaves CPL set while the restart happens, clears it,
+  // and then expects the count or time from the restart.
+  task automatic test_coal_restart_while_set();
+    int unsigned first;
+    int unsigned last;
+    int unsigned c2;
+    int unsigned c3;
+
+    wr(IRQ_ENABLE, 1);
+
+    // count of 3, seven completions and two more after the clear
+    wr(COAL_TIMER, 0);
+    wr(COAL_COUNT, 3);
+    clear_cpl();
+    complete_nops(3, first, last);
+    expect_rise(last + 1, "irq_o at the third completion");
+    complete_nops(4, first, last);
+    idle_cycles(4);
+    clear_cpl();
+    complete_nops(1, first, last);
+    idle_cycles(30);
+    check_eq("no CPL at the eighth completion", 64'(irq_rise), 0);
+    complete_nops(1, first, last);
+    expect_rise(last + 1, "irq_o at the ninth completion");
+
+    // timer of 150 fires again while set, and restarts
+    wr(COAL_COUNT, 100);
+    wr(COAL_TIMER, 150);
+    clear_cpl();
+    complete_nops(1, first, last);
+    expect_rise(first + 151, "irq_o by the timer");
+    complete_nops(1, c2, last);
+    while (cyc < c2 + 200) @(posedge clk);
+    complete_nops(1, c3, last);
+    clear_cpl();
+    if (cyc + 10 > c3 + 150) fail("clear too late for the timer case");
+    expect_rise(c3 + 151, "irq_o by the timer of the completion after the clear");
+
+    // count of 2 fires while set and restarts the timer of 300
+    wr(COAL_COUNT, 2);
+    wr(COAL_TIMER, 300);
+    clear_cpl();
+    complete_nops(2, first, last);
+    expect_rise(last + 1, "irq_o at the second completion");
+    complete_nops(1, c3, last);
+    complete_nops(1, first, last);
+    if (last >= c3 + 290) fail("completions too slow for the count case");
+    clear_cpl();
+    while (cyc < c3 + 350) @(posedge clk);
+    check_eq("timer restarted by the count while CPL was set", 64'(irq_rise), 0);
+    complete_nops(2, first, last);
+    expect_rise(last + 1, "irq_o at the second completion after the clear");
+
+    // timer of 150 fires while set and restarts the count of 3
+    wr(COAL_COUNT, 3);
+    wr(COAL_TIMER, 150);
+    clear_cpl();
+    complete_nops(1, first, last);
+    expect_rise(first + 151, "irq_o by the timer with one completion");
+    complete_nops(2, c2, last);
+    if (last >= c2 + 140) fail("completions too slow for the timer case");
+    while (cyc < c2 + 160) @(posedge clk);
+    clear_cpl();
+    complete_nops(1, first, last);
+    expect_rise(first + 151, "irq_o by the timer, count restarted while CPL was set");
+
+    clear_cpl();
+    wr(COAL_TIMER, 0);
+    wr(COAL_COUNT, 1);
+    wr(IRQ_ENABLE, 0);
   endtask
 
   // clearing EN with a fetch in flight lets that descriptor finish
@@ -2163,7 +2879,7 @@ module tb_regs;
         int e;
         int k;
         e = $urandom_range(NE - 1);
-        k = $urandom_range(2);
+        k = $urandom_range(3);
         rd(32'h300 + 32'h10 * e + 4 * k, data);
         check_eq("engine counter in traffic", 64'(data), 64'(eng_snap[e][k]));
       end
@@ -2585,6 +3301,131 @@ module tb_regs;
     wr(ring_reg(1, RING_CTRL), 1);
   endtask
 
+  // Abort of an idle ring with the ABORT write accepted exactly in cycle n.
+  // Reads see the end of it from n + 7, so n + 6 is the last cycle in which
+  // a read returns ABORTING 1.
+  task automatic idle_abort_at(int r, int unsigned n);
+    if (posted[r].size() != 0) fail($sformatf("ring %0d is not idle for the abort", r));
+    prepare_abort(r);
+    write_at(ring_reg(r, RING_CTRL), ring_ctrl_shadow[r] | 32'h100, n);
+  endtask
+
+  task automatic idle_abort_over(int r);
+    idle_cycles(20);
+    abort_over[r] = 1'b1;
+    abort_live_edge[r] = -1;
+    restart_ring(r);
+  endtask
+
+  // RING_STAT.ABORT_DONE and IRQ_STATUS.ABORT cleared in the cycle in which
+  // the end of an idle abort sets them
+  task automatic test_abort_done_meets_clear();
+    int unsigned n;
+    logic [31:0] data;
+    int b_ready_was;
+
+    b_ready_was = b_ready_pct;
+    b_ready_pct = 100;
+    drain(20000);
+    wr(IRQ_STATUS, 7);
+    wr(IRQ_ENABLE, 4);
+
+    // ABORTING read at n + 6 and the end of the abort at n + 7
+    for (int offset = 6; offset <= 7; offset++) begin
+      n = cyc + 4;
+      irq_rise = 0;
+      fork
+        idle_abort_at(1, n);
+        read_at(ring_reg(1, RING_STAT), n + 32'(offset), data);
+      join
+      check_eq($sformatf("RING_STAT read %0d cycles after an idle abort", offset), 64'(data),
+               (offset == 6) ? 2 : 5);
+      idle_cycles(10);
+      check_eq("irq_o at the end of an idle abort", 64'(irq_rise), 64'(n + 8));
+      idle_abort_over(1);
+    end
+
+    // W1C landing before, with and after the hardware set
+    for (int offset = 5; offset <= 7; offset++) begin
+      n = cyc + 4;
+      idle_abort_at(1, n);
+      write_at(ring_reg(1, RING_STAT), 32'h4, n + 32'(offset));
+      rd_check(ring_reg(1, RING_STAT), (offset == 7) ? 1 : 5);
+      idle_abort_over(1);
+
+      n = cyc + 4;
+      idle_abort_at(1, n);
+      write_at(IRQ_STATUS, 32'h4, n + 32'(offset));
+      rd(IRQ_STATUS, data);
+      check_eq($sformatf("IRQ_STATUS.ABORT cleared %0d cycles after an idle abort", offset),
+               64'(data[2]), (offset == 7) ? 0 : 1);
+      idle_abort_over(1);
+    end
+
+    wr(IRQ_ENABLE, 0);
+    b_ready_pct = b_ready_was;
+    post(1, SHM_DESC_NOP);
+    doorbell(1);
+    drain(20000);
+  endtask
+
+  // Restart and ABORT accepted in the last cycle in which ABORTING reads 1,
+  // which are ignored, and in the cycle after, in which they act
+  task automatic test_abort_boundary();
+    int unsigned n;
+    logic [31:0] data;
+    int b_ready_was;
+
+    b_ready_was = b_ready_pct;
+    b_ready_pct = 100;
+    drain(20000);
+    wr(IRQ_STATUS, 7);
+    wr(IRQ_ENABLE, 4);
+
+    for (int offset = 6; offset <= 7; offset++) begin
+      // restart
+      n = cyc + 4;
+      idle_abort_at(1, n);
+      if (offset == 7) abort_over[1] = 1'b1;
+      fork
+        write_at(ring_reg(1, RING_STAT), 32'h1, n + 32'(offset));
+        read_at(ring_reg(1, RING_STAT), n + 8, data);
+      join
+      check_eq($sformatf("RING_STAT after a restart %0d cycles after the ABORT", offset),
+               64'(data), (offset == 6) ? 5 : 4);
+      post(1, SHM_DESC_NOP);
+      doorbell(1);
+      idle_cycles(200);
+      check_eq($sformatf("ring restarted %0d cycles after the ABORT reads", offset),
+               64'(posted[1].size()), (offset == 6) ? 1 : 0);
+      idle_abort_over(1);
+      drain(20000);
+
+      // second ABORT, then IRQ_STATUS.ABORT of the first cleared at n + 11
+      n = cyc + 4;
+      idle_abort_at(1, n);
+      fork
+        begin
+          if (offset == 7) prepare_abort(1);
+          write_at(ring_reg(1, RING_CTRL), ring_ctrl_shadow[1] | 32'h100, n + 32'(offset));
+          write_at(IRQ_STATUS, 32'h4, n + 11);
+        end
+        read_at(ring_reg(1, RING_STAT), n + 8, data);
+      join
+      irq_rise = 0;
+      check_eq($sformatf("RING_STAT after a second ABORT %0d cycles after the first", offset),
+               64'(data), (offset == 6) ? 5 : 7);
+      idle_cycles(30);
+      check_eq($sformatf("irq_o after a second ABORT %0d cycles after the first", offset),
+               64'(irq_rise), (offset == 6) ? 0 : 64'(n + 15));
+      idle_abort_over(1);
+    end
+
+    wr(IRQ_ENABLE, 0);
+    b_ready_pct = b_ready_was;
+    drain(20000);
+  endtask
+
   task automatic test_abort_fence();
     int unsigned count_start;
     int unsigned done3;
@@ -2877,6 +3718,13 @@ module tb_regs;
 
   // reset with traffic and a held read, then an access in the first cycle
   task automatic test_reset_in_traffic();
+    logic [31:0] data;
+    // ENG_MOVED holds still from here, so it must read zero after the reset
+    moved_directed = 1'b1;
+    for (int e = 0; e < NE; e++) begin
+      rd(eng_reg(e, ENG_MOVED), data);
+      if (data == 0) fail($sformatf("ENG_MOVED of engine %0d is zero before the reset", e));
+    end
     for (int r = 0; r < 4; r++) begin
       for (int i = 0; i < 3 && room(r); i++) post(r, (r == 0) ? SHM_DESC_SEARCH : SHM_DESC_NOP);
       doorbell(r);
@@ -2892,6 +3740,8 @@ module tb_regs;
     rst_ni <= 1'b1;
     test_first_access();
     test_reset_values();
+    for (int e = 0; e < NE; e++) rd_check(eng_reg(e, ENG_MOVED), 0);
+    moved_directed = 1'b0;
     setup_rings(4);
   endtask
 
@@ -2919,8 +3769,12 @@ module tb_regs;
     test_skew();
     test_read_write_same_cycle();
     test_counters();
+    $display("[%0d] engine move counters", cyc);
+    test_eng_moved();
 
     setup_rings(4);
+    $display("[%0d] address bits [1:0] set", cyc);
+    test_unaligned();
     $display("[%0d] descriptor types", cyc);
     test_types();
     $display("[%0d] prefetch", cyc);
@@ -2933,12 +3787,20 @@ module tb_regs;
     test_desc_error();
     $display("[%0d] completion write error", cyc);
     test_cpl_error();
+    $display("[%0d] completion ring disabled during a record write", cyc);
+    test_cpl_disable_in_write();
     $display("[%0d] fence", cyc);
     test_fence();
     $display("[%0d] coalescing", cyc);
     test_coalescing();
     $display("[%0d] same-cycle set and clear", cyc);
     test_set_beats_clear();
+    $display("[%0d] COAL_COUNT lowered below the count", cyc);
+    test_coal_count_lowered();
+    $display("[%0d] COAL_TIMER lowered below the time waited", cyc);
+    test_coal_timer_lowered();
+    $display("[%0d] count and timer restart while CPL is set", cyc);
+    test_coal_restart_while_set();
     $display("[%0d] disable in flight", cyc);
     test_disable_in_flight();
     $display("[%0d] PBCH and UCI descriptor fields", cyc);
@@ -2963,6 +3825,10 @@ module tb_regs;
     test_abort_inflight();
     $display("[%0d] register writes during an abort", cyc);
     test_abort_meetings();
+    $display("[%0d] ABORT_DONE cleared as the abort sets it", cyc);
+    test_abort_done_meets_clear();
+    $display("[%0d] restart and ABORT at the end of ABORTING", cyc);
+    test_abort_boundary();
     $display("[%0d] abort and FENCE", cyc);
     test_abort_fence();
     $display("[%0d] abort behind a blocked completion ring", cyc);

@@ -411,3 +411,195 @@ be wrong or a target missed, and Minor otherwise.
      - Minor
      - Section 5.6 lists the condition.
      - ``search`` testbench (move beside a held result)
+
+3. Specification check
+======================
+
+Before the first release a verifier who had not worked on the block read the
+specification and the ports of shm_top only, and listed every outcome that was
+not given, every meeting on one resource without an outcome and every two
+statements that disagreed. The findings are listed in the table below with the
+outcome now given and the test that covers it. S26 changed the register block.
+For S35 the specification now states what the block does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 35 25
+
+   * - No.
+     - Finding
+     - Outcome now given
+     - Covering test or run
+   * - S1
+     - rst_ni is asserted asynchronously, while every port was said to be
+       synchronous to clk.
+     - Section 2.1 excepts the assertion of rst_ni.
+     - ``regs_reset``, ``reset_midtraffic``
+   * - S2
+     - The fields of the bus structs and the rule for a type that overrides
+       one were not given.
+     - Section 2.1 lists the default fields and the override rule.
+     - None for overrides. Every top-level test uses the default types
+   * - S3
+     - Bursts were said to interleave on every channel, W included, against W
+       in AW order.
+     - Section 2.2 separates AR and AW order from R interleaving, and W is
+       never interleaved.
+     - ``dma`` testbench, ``axi_extremes``
+   * - S4
+     - The beats that an unaligned read covers were not given.
+     - Section 2.2: reads cover the 16-byte beats that hold data, aligned to
+       16.
+     - ``dma_unaligned``, ``dma`` testbench
+   * - S5
+     - Buffers that run past 2^32 had no outcome.
+     - Section 2.2 makes it a software rule.
+     - None, software rule
+   * - S6
+     - Hit writes after a failed one, and bursts after a failed read, had no
+       outcome.
+     - Sections 2.2 and 5.4: later hit records are written and counted, and a
+       failed read still completes on the bus.
+     - ``dma_errors``
+   * - S7
+     - An access with address bits [1:0] set had no outcome.
+     - Section 2.3: the bits are ignored.
+     - ``regs`` testbench (address bits [1:0] set)
+   * - S8
+     - The response to ignored writes, SIZE written 0 and the meaning of
+       enabled were not given.
+     - Sections 2.3 and 3.1.
+     - ``regs`` testbench (read and write checks)
+   * - S9
+     - The shortest reset pulse was not given.
+     - Section 2.4: at least two rising edges of clk.
+     - ``reset_midtraffic``, ``regs_after_reset``
+   * - S10
+     - RING_PROD written backwards could leave a FENCE waiting.
+     - Section 3.1 makes it a software rule.
+     - None, software rule
+   * - S11
+     - CPL_CONS outside the ring, or CPL_SIZE lowered, could overwrite unread
+       records.
+     - Section 3.1 makes it a software rule.
+     - None, software rule
+   * - S12
+     - STATUS.IDLE during an abort or with a record waiting was not given.
+     - Section 3.1.
+     - ``regs`` testbench (abort meetings), ``e2e_single``
+   * - S13
+     - ENG_BUSY could not be predicted and was not declared free.
+     - Section 6.6 gives its rules and leaves its value and split free.
+     - ``move_tail``, ``move_abort``, ``move_llr_error``, ``window_deep``
+       (bounds)
+   * - S14
+     - A write-one-to-clear of ABORT_DONE in the cycle of its set had no
+       outcome.
+     - Section 3.2: the bit stays set.
+     - ``regs`` testbench (ABORT_DONE cleared as it is set)
+   * - S15
+     - A restart or an ABORT in the cycle in which ABORTING clears had no
+       outcome.
+     - Sections 2.3 and 3.2.
+     - ``regs`` testbench (restart and ABORT at the end of ABORTING)
+   * - S16
+     - When a FENCE samples RING_PROD was not exact.
+     - Sections 3.2 and 5.1.
+     - ``fence_unfetched``, ``regs`` testbench (FENCE)
+   * - S17
+     - CPL_CTRL.EN cleared with a record write outstanding had no outcome.
+     - Section 3.2: the write completes and counts.
+     - ``regs`` testbench (CPL_CTRL.EN cleared during a record write)
+   * - S18
+     - Word 3 of the PBCH descriptor was described by the search-set layout.
+     - Section 4.1 marks bits 7:0 reserved.
+     - ``regs`` testbench (PBCH descriptors)
+   * - S19
+     - COOKIE_VALID was defined as read without error, against the abort rule.
+     - Sections 4.4 and 5.7 list the cases that give 0.
+     - ``abort_corners``, ``abort_random``, ``cover_abort_stages``
+   * - S20
+     - The counts of WRITE_ERR, OVERFLOW, PARAM_ERR and DESC_ERR records were
+       not given.
+     - Sections 4.4 and 5.5.
+     - ``dma_errors``, ``search_corners``, ``search`` testbench
+   * - S21
+     - The tracker's size and what open means for the PBCH limit were not
+       given.
+     - Sections 5.1 and 5.6.
+     - formal-ring, ``regs`` testbench (prefetch)
+   * - S22
+     - Round robin among rings of equal priority had no start or bound.
+     - Section 5.1: the order is free within a stated bound.
+     - ``ring_priority``
+   * - S23
+     - A descriptor discarded after a read error is read twice but is one job.
+     - Section 5.1: every index completes exactly once.
+     - ``dma_errors``, ``cover_desc_errors``
+   * - S24
+     - The number of completion writes outstanding was not given.
+     - Section 5.2: one at a time.
+     - ``ring_wrap_full``
+   * - S25
+     - The irq_o equation could be read as an OR of all bits.
+     - Section 5.3.
+     - ``irq_coalesce``, ``regs`` testbench
+   * - S26
+     - COAL_COUNT lowered below the completions counted never fired without a
+       new completion.
+     - Section 5.3, and the register block fires the count at once.
+     - ``regs`` testbench (COAL_COUNT and COAL_TIMER lowered)
+   * - S27
+     - A count or timer reached while CPL is set had no outcome.
+     - Section 5.3: both restart each time.
+     - ``regs`` testbench (restart while CPL is set)
+   * - S28
+     - Latencies visible at the ports and the meaning of accepted were not
+       given.
+     - Sections 2.3 and 3.2 give a latency table.
+     - ``regs`` testbench (coalescing, same-cycle meetings), ``irq_coalesce``
+   * - S29
+     - A candidate table error after part of the table had no outcome.
+     - Section 5.5: the table is read whole before expansion.
+     - ``dma_errors``, ``search`` testbench
+   * - S30
+     - A move in the cycle in which the decode beside it ends was stated
+       without its condition.
+     - Section 5.6.
+     - ``search`` and ``scl`` testbenches, formal-move:cover
+   * - S31
+     - What of the move can be checked at the ports was not given.
+     - Section 5.6 lists the checks and leaves the rest free.
+     - ``move_tail``, ``move_abort``, ``move_llr_error``
+   * - S32
+     - The ENG_JOBS bound after an LLR error counted a job that is not
+       decoded.
+     - Section 6.6.
+     - ``llr_error_order``, ``move_llr_error``
+   * - S33
+     - The status of a job of an aborted ring depended on an internal event.
+     - Section 5.7 gives it at the ports.
+     - ``abort_search``, ``abort_random``, ``abort_corners``
+   * - S34
+     - The end of an abort with no records, or with an own-status last record,
+       was not given.
+     - Sections 3.2 and 5.7.
+     - ``abort_corners``, ``regs`` testbench (idle abort)
+   * - S35
+     - Transfers of an aborted ring after the abort were not bounded.
+     - Section 5.7: requests formed before the abort, at most three for each
+       client, are sent whole and awaited. Cancelling them would change the
+       DMA and every client, which was not done.
+     - ``abort_random``, ``cover_abort_stages`` (records and the wait)
+   * - S36
+     - A descriptor read error in the cycle of the ABORT write had no outcome.
+     - Section 5.7: the outcome is free.
+     - ``abort_corners``
+   * - S37
+     - K for the encoder's N and mode could be read as K_r or K_r + n_PC.
+     - Section 7.2: K_r.
+     - ``uci_rm_switch``, ``uci_pc_sizes``, ``enc`` testbench
+   * - S38
+     - A payload error of a two-block UCI job could leave coded bits written.
+     - Sections 5.5 and 7.4: the payload is read whole first.
+     - ``uci_errors``, ``enc`` testbench

@@ -1287,5 +1287,8 @@ is the number of rows that reach column j. W and R are each about
 E_r / 32 + T / 2 for T above 32 and about T otherwise. Back to back, jobs
 complete every max(C (T_c + 3), F + N / 32 + 7, C (W + R + 3)) cycles. A
 construction for the encoder waits for the construction in progress and at most
-one more decode construction, which adds up to 220 cycles.
+one more decode construction, which adds up to 220 cycles. One payload store
+serves the encoder, so back-to-back small jobs complete about every 30 cycles
+(A = 20, E = 100). A two-block job whose payload read fails completes after
+the construction of its second block, with READ_ERR and no coded bit written.
 

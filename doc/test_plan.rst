@@ -55,7 +55,15 @@ regs         Reset values, read/write, strobes, W1C, the same-cycle meetings
              after the write, and random aborts until at least 100 aborted
              records, VERSION, and ENG_MOVED per engine with a read in the
              cycle of its increment, the 2^32 wrap (the counter is forced
-             near the top) and reset in mid-traffic
+             near the top) and reset in mid-traffic, address bits [1:0] set
+             on every register, COAL_COUNT and COAL_TIMER lowered to or below
+             the count or time already reached, the count and timer
+             restarting while IRQ_STATUS.CPL is set, ABORT_DONE and
+             IRQ_STATUS.ABORT cleared before, in and after the cycle of their
+             set, a restart or ABORT in the last cycle of ABORTING and the
+             next, CPL_CTRL.EN cleared during a record write, and a per-cycle
+             model of IRQ_STATUS.CPL checked against irq_o and every
+             IRQ_STATUS read
 search       Directed and random search sets against a scoreboard written
              from the specification, with behavioural engines, memory and
              hit-write sinks, duplicates, skips, sizes 6 and 10, overflow,
@@ -131,6 +139,11 @@ encout       Rate matching, the coded-bit interleaver and packing against a
              bit-serial reference, one- and two-block jobs, odd and even E,
              E_r = 8,128 and 8,192, write errors and aborts
 ============ =================================================================
+
+Same-cycle meetings that cannot be seen at the ports (a counter read against
+its increment, a restart against a new error, a write-one-to-clear against a
+hardware set) are tested in the regs testbench only, which also supplies their
+cover points.
 
 ``make test`` also runs ``header-check``, which compares sw/shm_regs.h with the
 register tables of the specification, and ``model-test``, which checks the
@@ -303,7 +316,9 @@ ABORTED. Every other descriptor must complete with ABORTED, COOKIE_VALID 0 and
 a zero cookie. The records must cover every open index once, in ring order.
 The specification does not order a last R beat taken in the same cycle as the
 ABORT write, so either cookie is accepted there and the case is counted in the
-test's log. ``abort_llr_error`` completes most of its jobs without an abort,
+test's log. Where that boundary falls follows the DMA's fixed latency of three
+cycles from the R beat to the register block, so a change of that pipeline
+moves it, and ``desc_read_after_write`` checks the outcome at the ports. ``abort_llr_error`` completes most of its jobs without an abort,
 and those records are compared with the model bit for bit.
 
 The busy threshold of ``abort_hold_other_ring`` is derived from the

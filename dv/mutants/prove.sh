@@ -1,19 +1,29 @@
 #!/usr/bin/env bash
 # =============================================================================
 # prove.sh
-# Equivalence proofs of the waived mutant rows
+# Equivalence proofs of surviving mutant rows
 # =============================================================================
 #
 # Usage: dv/mutants/prove.sh [-o FOLDER] [-t TREE] ID...
 #
-# The row's module is read twice by eqy, once from TREE and once from a copy
-# of TREE's rtl/ with the row's new text on its line. Both are taken to the
-# state one reset cycle leaves (async2sync, then one simulated cycle with
-# rst_ni low written back as initial values), so the proof covers every run
-# that starts with a reset, as every testbench and the top level do. TREE's
-# dv/mutants/proofs/ID.eqy adds the row's match, collect and strategy
-# sections, and may name a module above the row's own as the top. The outcome in FOLDER/proof-ID/ is proved only when eqy ends with
-# PASS.
+# A row's proof is named by its settings in TREE's dv/mutants/proofs/, either
+# ID.eqy or ID.sby, never both. Each proof reads a copy of TREE's rtl/ as it
+# is (gold) and a second copy with the row's new text on its line (gate).
+#
+# eqy reads the row's module from both copies, or the module that ID.eqy
+# names on a line "top NAME", which is either above the row's module or a
+# wrapper in proofs/ID.sv read on both sides. Both are taken to the state one
+# reset cycle leaves (async2sync, then one simulated cycle with rst_ni low
+# written back as initial values), so the proof covers every run that starts
+# with a reset. ID.eqy adds the match, collect and strategy sections.
+#
+# SymbiYosys runs ID.sby on the miter ID.sv. In the gate copy the row's
+# module is renamed NAME_mutant, so the miter can hold both. sources.f in
+# the proof folder lists the packages, the common unit and the row's unit
+# from the gold copy, the mutated file and the miter, and ID.sby reads it.
+# Other files that ID.sby lists under [files] are taken from proofs/.
+#
+# The outcome in FOLDER/proof-ID/ is proved only when every task passes.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -49,14 +59,16 @@ for id in "$@"; do
   rm -rf "$folder"
   mkdir -p "$folder"
 
-  # writes the two RTL copies and the eqy file, or says why it cannot
-  if ! python3 - "$tree" "$id" "$folder" "$tree/dv/mutants/proofs/$id.eqy" > "$folder/setup.log" 2>&1 << 'PYTHON'; then
+  # writes the two RTL copies and the job, and prints the prover's name
+  kind=$(python3 - "$tree" "$id" "$folder" 2> "$folder/setup.log" << 'PYTHON'
 import csv
 import os
+import re
 import shutil
 import sys
 
-tree, wanted, folder, fragment = sys.argv[1:5]
+tree, wanted, folder = sys.argv[1:4]
+settings = os.path.join(tree, "dv/mutants/proofs")
 
 with open(os.path.join(tree, "dv/mutants/mutants.csv")) as handle:
     lines = [line for line in handle if not line.startswith("#")]
@@ -64,8 +76,12 @@ rows = [row for row in csv.DictReader(lines) if row["id"] == wanted]
 if len(rows) != 1:
     sys.exit(f"{wanted} is not in the table")
 row = rows[0]
-if not os.path.isfile(fragment):
-    sys.exit(f"no proof settings for {wanted} in dv/mutants/proofs/")
+
+kinds = [kind for kind in ("eqy", "sby") if os.path.isfile(os.path.join(settings, f"{wanted}.{kind}"))]
+if len(kinds) != 1:
+    sys.exit(f"{wanted} needs exactly one of {wanted}.eqy and {wanted}.sby in dv/mutants/proofs/")
+kind = kinds[0]
+job = open(os.path.join(settings, f"{wanted}.{kind}")).read()
 
 # both sides read a copy, so edits to the tree during the proof do not count
 for side in ("gold", "gate"):
@@ -78,7 +94,8 @@ if line > len(text) or text[line - 1].strip() != row["old"]:
     sys.exit(f"{row['file']}:{line} no longer holds the old text")
 indent = text[line - 1][: len(text[line - 1]) - len(text[line - 1].lstrip())]
 text[line - 1] = indent + row["new"]
-open(path, "w").write("\n".join(text))
+module = os.path.splitext(os.path.basename(row["file"]))[0]
+unit = row["file"].split("/")[1]
 
 
 def expand(listing, side):
@@ -93,45 +110,90 @@ def expand(listing, side):
     return files
 
 
-# the row's own module, unless its settings name a top above it
-unit = row["file"].split("/")[1]
-top = os.path.splitext(os.path.basename(row["file"]))[0]
-settings = []
-for entry in open(fragment).read().split("\n"):
-    if entry.startswith("top "):
-        top = entry.split()[1]
-    else:
-        settings.append(entry)
-lists = ["rtl/pkg/pkg.f", "rtl/common/common.f", f"rtl/{unit}/{unit}.f"]
-with open(os.path.join(folder, f"{wanted}.eqy"), "w") as config:
-    for side in ("gold", "gate"):
-        files = []
-        for listing in dict.fromkeys(lists):
-            files += [name for name in expand(listing, side) if name not in files]
-        config.write(f"[{side}]\n")
-        config.write(f"read_slang -D SYNTHESIS {' '.join(files)} --top {top}\n")
-        config.write(f"prep -top {top}\n")
-        config.write("flatten\n")
-        config.write("async2sync\n")
-        config.write(f"sim -clock clk -resetn rst_ni -rstlen 1 -n 1 -w {top}\n\n")
-    config.write("\n".join(settings))
+def sources(side):
+    files = []
+    for listing in dict.fromkeys(["rtl/pkg/pkg.f", "rtl/common/common.f", f"rtl/{unit}/{unit}.f"]):
+        files += [name for name in expand(listing, side) if name not in files]
+    return files
+
+
+if kind == "eqy":
+    open(path, "w").write("\n".join(text))
+    top = module
+    extra = []
+    for entry in job.split("\n"):
+        if entry.startswith("top "):
+            top = entry.split()[1]
+        else:
+            extra.append(entry)
+    wrapper = []
+    if os.path.isfile(os.path.join(settings, f"{wanted}.sv")):
+        shutil.copy(os.path.join(settings, f"{wanted}.sv"), folder)
+        wrapper = [f"{wanted}.sv"]
+    with open(os.path.join(folder, f"{wanted}.eqy"), "w") as config:
+        for side in ("gold", "gate"):
+            config.write(f"[{side}]\n")
+            config.write(f"read_slang -D SYNTHESIS {' '.join(sources(side) + wrapper)} --top {top}\n")
+            config.write(f"prep -top {top}\n")
+            config.write("flatten\n")
+            config.write("async2sync\n")
+            config.write(f"sim -clock clk -resetn rst_ni -rstlen 1 -n 1 -w {top}\n\n")
+        config.write("\n".join(extra))
+else:
+    # the gate's module is renamed, the modules it instantiates stay the gold ones
+    renamed, count = re.subn(rf"^(\s*module\s+){module}\b", rf"\g<1>{module}_mutant", "\n".join(text),
+                             count=1, flags=re.M)
+    if count != 1:
+        sys.exit(f"no module {module} in {row['file']}")
+    open(path, "w").write(renamed)
+    miter = os.path.join(settings, f"{wanted}.sv")
+    if not os.path.isfile(miter):
+        sys.exit(f"no miter {wanted}.sv in dv/mutants/proofs/")
+    shutil.copy(miter, folder)
+    files = [os.path.join(folder, name) for name in sources("gold")]
+    files += [path, os.path.join(folder, f"{wanted}.sv")]
+    open(os.path.join(folder, "sources.f"), "w").write("\n".join(files) + "\n")
+
+    listed = re.search(r"^\[files\]\n(.*?)(?=^\[|\Z)", job, re.M | re.S)
+    for name in (listed.group(1).split() if listed else []):
+        if name != "sources.f":
+            if not os.path.isfile(os.path.join(settings, name)):
+                sys.exit(f"{wanted}.sby lists {name}, which is not in dv/mutants/proofs/")
+            shutil.copy(os.path.join(settings, name), folder)
+    open(os.path.join(folder, f"{wanted}.sby"), "w").write(job)
+print(kind)
 PYTHON
+  )
+
+  if [[ -z $kind ]]; then
     outcome=error
     detail=$(tail -n 1 "$folder/setup.log" | cut -c 1-100)
   else
-    (cd "$folder" && timeout "$proof_timeout" eqy -f -j "$proof_jobs" -d work "$id.eqy") \
-      > "$folder/eqy.log" 2>&1 < /dev/null
+    if [[ $kind == eqy ]]; then
+      command=(eqy -f -j "$proof_jobs" -d work "$id.eqy")
+    else
+      command=(sby -f -j "$proof_jobs" --prefix work "$id.sby")
+    fi
+    (cd "$folder" && timeout "$proof_timeout" "${command[@]}") > "$folder/$kind.log" 2>&1 < /dev/null
     result=$?
+
+    passed=$(grep -c 'DONE (PASS, rc=0)' "$folder/$kind.log")
+    failed=$(grep -c -E 'DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)' "$folder/$kind.log")
     if ((result == 124)); then
       outcome=timeout
-      detail="eqy ran past $proof_timeout s"
-    elif ((result == 0)) && grep -q 'DONE (PASS, rc=0)' "$folder/eqy.log"; then
+      detail="$kind ran past $proof_timeout s"
+    elif ((result == 0 && passed > 0 && failed == 0)); then
       outcome=proved
-      detail="eqy: $(grep -c 'Successfully proved equivalence of partition' "$folder/eqy.log") partitions equal"
+      if [[ $kind == eqy ]]; then
+        detail="eqy: $(grep -c 'Successfully proved equivalence of partition' "$folder/eqy.log") partitions equal"
+      else
+        detail="sby: $passed tasks passed"
+      fi
     else
       outcome=not-proved
-      detail=$(grep -m 1 -E 'Failed to prove|ERROR|Error' "$folder/eqy.log" | sed 's/^EQY [0-9:]* \[[^]]*\] //' | cut -c 1-100)
-      detail=${detail:-"eqy exit status $result"}
+      detail=$(grep -m 1 -E 'Failed to prove|DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)|ERROR|Error' "$folder/$kind.log" \
+        | sed -e 's/^[A-Z]*  *[0-9:]* //' -e 's/^\[work\] //' | cut -c 1-100)
+      detail=${detail:-"$kind exit status $result"}
     fi
   fi
 

@@ -9,8 +9,12 @@
 # A mutant is killed only when its testbench reports it: a FAIL line, a failed
 # assertion or $fatal, or the cycle watchdog. A build error, a wall-clock
 # timeout or a crash without any of these is a run that could not be judged,
-# and it fails the run as a survivor does. A survivor counts as waived only
-# when waived.txt names it and prove.sh proves it equivalent in the same run.
+# and it fails the run as a survivor does. A row with proof settings in
+# proofs/ is proved by prove.sh in the same run, and a survivor whose proof
+# passes is proved equivalent. A survivor without a proof counts as waived
+# when waived.txt names it with a reason, for at most two rows. A proof that
+# fails or cannot run fails the run, and so does a waiver of a row that is
+# killed or has a proof.
 set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -87,6 +91,22 @@ fi
 # the waiver list: one id and its reason a line
 waivers=$(grep -v -e '^#' -e '^[[:space:]]*$' "$waived" 2> /dev/null | awk '{ print $1 }')
 waiver_count=$(grep -c . <<< "$waivers")
+
+# the prover a row's settings name, if any
+proof_kind() {
+  local kind
+  for kind in eqy sby; do
+    if [[ -f $snapshot/dv/mutants/proofs/$1.$kind ]]; then
+      echo "$kind"
+      return
+    fi
+  done
+}
+
+# the selected rows with a proof
+proofs=$(while IFS=$'\t' read -r id _; do
+  [[ -n $(proof_kind "$id") ]] && echo "$id"
+done <<< "$rows")
 
 # =============================================================================
 # One run
@@ -234,7 +254,7 @@ while read -r test; do
 done <<< "$tests"
 while read -r id; do
   [[ -n $id ]] && queue+=("$(printf 'proof-%s\t-\t-\t-\t-\t-' "$id")")
-done <<< "$waivers"
+done <<< "$proofs"
 while read -r test; do
   while IFS=$'\t' read -r id file line old new row_test; do
     [[ $row_test == "$test" ]] && queue+=("$(printf '%s\t%s\t%s\t%s\t%s\t%s' "$id" "$file" "$line" "$old" "$new" "$row_test")")
@@ -324,10 +344,12 @@ wall_seconds=$((SECONDS - wall_started))
 results=$out/results.txt
 count=0
 killed=0
+proved=0
 survived=0
 waived_count=0
 known_count=0
 unjudged=0
+conflicts=0
 row_format='%-15s  %-38s  %-9s  %-10s  %5s  %s\n'
 
 result_of() {
@@ -352,8 +374,8 @@ result_of() {
   while read -r id; do
     [[ -z $id ]] && continue
     result_of "proof-$id"
-    printf "$row_format" "proof-$id" - eqy "$outcome" "$seconds" "$detail"
-  done <<< "$waivers"
+    printf "$row_format" "proof-$id" - "$(proof_kind "$id")" "$outcome" "$seconds" "$detail"
+  done <<< "$proofs"
 
   while IFS=$'\t' read -r id file line old new test; do
     count=$((count + 1))
@@ -364,19 +386,34 @@ result_of() {
       detail="$test fails without the fault"
     fi
 
+    proof=
+    grep -qx "$id" <<< "$proofs" && proof=$(cat "$out/proof-$id/outcome" 2> /dev/null || echo crash)
     case $outcome in
-      killed) killed=$((killed + 1)) ;;
+      killed)
+        killed=$((killed + 1))
+        # a fault that a test sees cannot be equivalent, so the proof is wrong
+        if [[ $proof == proved ]]; then
+          detail="its proof passed as well, $detail"
+          conflicts=$((conflicts + 1))
+        elif grep -qx "$id" <<< "$waivers"; then
+          detail="still waived, $detail"
+          conflicts=$((conflicts + 1))
+        fi
+        ;;
       survived)
-        if grep -qx "$id" <<< "$waivers"; then
-          proof=$(cat "$out/proof-$id/outcome" 2> /dev/null)
+        if [[ -n $proof ]]; then
           if [[ $proof == proved ]]; then
-            outcome=waived
-            detail="proved equivalent, $(cat "$out/proof-$id/detail")"
-            waived_count=$((waived_count + 1))
+            outcome=proved
+            detail="equivalent, $(cat "$out/proof-$id/detail")"
+            proved=$((proved + 1))
           else
-            detail="waived, but the proof ended ${proof:-without an outcome}"
+            detail="the proof ended $proof"
             survived=$((survived + 1))
           fi
+        elif grep -qx "$id" <<< "$waivers"; then
+          outcome=waived
+          detail=$(grep -m 1 "^$id[[:space:]]" "$waived" | cut -d ' ' -f 2- | cut -c 1-60)
+          waived_count=$((waived_count + 1))
         elif grep -q "^mutant-$id[[:space:]]" "$snapshot/dv/known_failing.txt" 2> /dev/null; then
           # a listed survivor is reported, not counted against the run
           outcome=known
@@ -403,20 +440,39 @@ mv "$costs.new" "$costs"
 
 cat "$results"
 echo "mutants: $count run with $jobs in parallel in $wall_seconds s: $killed killed," \
-  "$waived_count waived, $survived survived, $known_count known survivors," \
-  "$unjudged could not be judged"
+  "$proved proved equivalent, $waived_count waived, $survived survived," \
+  "$known_count known survivors, $unjudged could not be judged"
 
-# the waiver list and its proofs hold for the whole table, whichever rows ran
 failed_proofs=0
 while read -r id; do
   [[ -z $id ]] && continue
   if [[ $(cat "$out/proof-$id/outcome" 2> /dev/null) != proved ]]; then
-    echo "mutants: the waiver of $id has no passing proof" >&2
+    echo "mutants: the proof of $id did not pass" >&2
     failed_proofs=$((failed_proofs + 1))
   fi
-done <<< "$waivers"
-if ((waiver_count > waiver_limit)); then
-  echo "mutants: $waiver_count rows waived, at most $waiver_limit are allowed" >&2
+done <<< "$proofs"
+if ((conflicts > 0)); then
+  echo "mutants: $conflicts killed rows have a passing proof or a waiver" >&2
 fi
 
-((survived == 0 && unjudged == 0 && missing == 0 && failed_proofs == 0 && waiver_count <= waiver_limit))
+# the waiver list holds for the whole table, whichever rows ran
+bad_waivers=0
+if ((waiver_count > waiver_limit)); then
+  echo "mutants: $waiver_count rows waived, at most $waiver_limit are allowed" >&2
+  bad_waivers=$((bad_waivers + 1))
+fi
+while read -r id reason; do
+  [[ -z $id || $id == \#* ]] && continue
+  if ! grep -q "^$id," "$table"; then
+    echo "mutants: waived row $id is not in the table" >&2
+    bad_waivers=$((bad_waivers + 1))
+  elif [[ -z $reason ]]; then
+    echo "mutants: the waiver of $id gives no reason" >&2
+    bad_waivers=$((bad_waivers + 1))
+  elif [[ -n $(proof_kind "$id") ]]; then
+    echo "mutants: $id is waived but has a proof in dv/mutants/proofs" >&2
+    bad_waivers=$((bad_waivers + 1))
+  fi
+done < <(cat "$waived" 2> /dev/null)
+
+((survived == 0 && unjudged == 0 && missing == 0 && failed_proofs == 0 && conflicts == 0 && bad_waivers == 0))

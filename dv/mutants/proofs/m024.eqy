@@ -1,6 +1,6 @@
 # =============================================================================
 # m024.eqy
-# Proof settings of the waived row m024
+# Proof settings of row m024
 # =============================================================================
 
 # s1_last_q reaches an output only through done_o, gated by s1_valid_q. Both

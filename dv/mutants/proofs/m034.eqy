@@ -1,6 +1,6 @@
 # =============================================================================
 # m034.eqy
-# Proof settings of the waived row m034
+# Proof settings of row m034
 # =============================================================================
 
 # count_shifted is combinational, so every register stays a matched point.

@@ -1,18 +1,25 @@
 # =============================================================================
 # m036.eqy
-# Proof settings of the surviving row m036
+# Proof settings of row m036
 # =============================================================================
 
-# The fault changes unhold_tag_o only while unhold_valid_o is low, and the
-# window reads the tag only with the valid, so the proof is taken over the
-# search unit with the tag and the drop slot left out of the matched points.
-top shm_search
+# The fault changes unhold_tag only while unhold_valid is low. The window is
+# its only reader, so the proof is taken over m036.sv, which joins the
+# dispatch to the window as the search unit does. The drop search and the
+# unhold port stay out of the matched points, so that each partition that
+# reads the drop slot also computes the drop flag. Every register and every
+# other port of both modules is compared.
+top shm_mutant_m036
 
 [match *]
-gold-nomatch *unhold_tag*
-gate-nomatch *unhold_tag*
-gold-nomatch *drop_slot
-gate-nomatch *drop_slot
+gold-nomatch *.drop
+gate-nomatch *.drop
+gold-nomatch *.drop_engine
+gate-nomatch *.drop_engine
+gold-nomatch *.drop_slot
+gate-nomatch *.drop_slot
+gold-nomatch *unhold_*
+gate-nomatch *unhold_*
 
 [strategy induction]
 use sat

@@ -1,6 +1,6 @@
 # =============================================================================
 # m053.eqy
-# Proof settings of the surviving row m053
+# Proof settings of row m053
 # =============================================================================
 
 # seg_m1 is combinational, so every register stays a matched point.

@@ -2,3 +2,4 @@
 -f rtl/common/common.f
 -f rtl/search/search.f
 dv/unit/search/tb_search.sv
+dv/formal/shm_fv_bind_move.sv

@@ -18,6 +18,7 @@ module tb_search;
 
   localparam shm_cfg_t CFG = (BUILD == 0) ? SHM_CFG_LARGE : SHM_CFG_SMALL;
   localparam int NE = CFG.num_engines;
+  localparam int Tags = 1 << SHM_WIN_W;
   localparam int Watchdog = 3_000_000;
   localparam int RandomSets = (BUILD == 0) ? 200 : 120;
   localparam int ResetAfter = 12;
@@ -85,6 +86,9 @@ module tb_search;
   logic                                 rb_valid;
   logic                                 rb_ready;
   shm_rrec_bind_t                       rb;
+  logic                                 mv_valid;
+  shm_rrec_move_t                       mv;
+  logic                                 eng_move   [NE];
   logic                                 res_valid  [NE];
   logic                                 res_ready  [NE];
   shm_dec_result_t                      res        [NE];
@@ -157,6 +161,9 @@ module tb_search;
       .rrec_bind_valid_o  (rb_valid),
       .rrec_bind_ready_i  (rb_ready),
       .rrec_bind_o        (rb),
+      .rrec_move_valid_o  (mv_valid),
+      .rrec_move_o        (mv),
+      .eng_move_o         (eng_move),
       .res_valid_i        (res_valid),
       .res_ready_o        (res_ready),
       .res_i              (res),
@@ -1016,10 +1023,9 @@ module tb_search;
   bit                              eng_rrec              [NE]           [2];
   longint                          eng_ready             [NE]           [2];
   int                              eng_res_slot          [NE];
-  bit                              in_engine             [16];
-  logic            [         15:0] eng_remaining         [NE];
+  bit                              in_engine             [Tags];
   int                              eng_linger            [NE];
-  int                              tag_set               [16];
+  int                              tag_set               [Tags];
   bit                              eng_dead              [NE]           [2];
   int                              abort_age             [ 2];
   int                              abort_delay           [ 2];
@@ -1030,7 +1036,7 @@ module tb_search;
   logic            [SHM_WIN_W-1:0] dead_tag              [NE]           [2];
   int                              slot_reuse = 0;
   int                              tag_reuse = 0;
-  bit                              tag_was_held          [16];
+  bit                              tag_was_held          [Tags];
   shm_dec_result_t                 res_q                 [NE];
   logic            [          1:0] res_ring_q            [NE];
   int                              res_aborted_age       [NE];
@@ -1058,7 +1064,7 @@ module tb_search;
   // tags held by an abort and allocated again while it lasts
   always @(posedge clk) begin
     if (!rst_ni) begin
-      for (int t = 0; t < 16; t++) tag_was_held[t] = 0;
+      for (int t = 0; t < Tags; t++) tag_was_held[t] = 0;
       for (int g = 0; g < NE; g++) for (int z = 0; z < 2; z++) last_kill_ring[g][z] = -1;
     end else begin
       if (dut.u_window.alloc_valid_i && tag_was_held[dut.u_window.alloc_tag_o]) begin
@@ -1097,21 +1103,72 @@ module tb_search;
     return 1;
   endfunction
   int mixed_sets = 0;
-  int lat_max = 400;
+  int lat_max = 200;
+
+  // ===========================================================================
+  // Decode state
+  // ===========================================================================
+
+  // An engine decodes one job at a time, the older loaded slot first, and
+  // reports the rest of the decode predicted at its start. A third of the
+  // decodes end early, as an early exit does, up to twice lat_max cycles
+  // before the prediction.
+  typedef struct {
+    int pred;
+    int run;
+  } timing_t;
+
+  bit              eng_decoding     [NE];
+  bit              eng_slot         [NE];
+  bit              eng_started      [NE] [2];
+  longint          eng_since        [NE] [2];
+  longint          eng_pred_end     [NE];
+  logic      [1:0] eng_taken        [NE];
+  bit              eng_moved        [NE];
+  bit              hold_active      [NE];
+  longint          hold_until       [NE];
+  bit              linger_off = 0;
+  timing_t         job_timing       [logic [53:0]];
+  longint          start_after      [logic [53:0]];
+  longint          abort_from       [ 2] = '{0, 0};
+  bit              movable          [NE];
+  logic     [15:0] eng_remaining    [NE];
 
   for (genvar g = 0; g < NE; g++) begin : g_engine
     assign job_ready[g] = !eng_busy[g][job[g].slot];
+
+    // decoding, with a loaded job beside it, and neither ring aborting
+    assign movable[g] = eng_decoding[g] && !abort[eng_job[g][eng_slot[g]].ring]
+        && eng_busy[g][!eng_slot[g]] && eng_cons[g][!eng_slot[g]] && eng_rrec[g][!eng_slot[g]]
+        && !eng_started[g][!eng_slot[g]] && !abort[eng_job[g][!eng_slot[g]].ring];
+
+    always_comb begin
+      if (!eng_decoding[g] || eng_pred_end[g] <= cycle) eng_remaining[g] = '0;
+      else if (eng_pred_end[g] - cycle > 64'd65535) eng_remaining[g] = 16'hFFFF;
+      else eng_remaining[g] = 16'(eng_pred_end[g] - cycle);
+    end
+
     always_comb begin
       eng_status[g] = '0;
       eng_status[g].slot_free = {!eng_busy[g][1], !eng_busy[g][0]};
       // an engine may still report active for a few cycles after its result
-      eng_status[g].active    = (eng_busy[g][0] && eng_cons[g][0] && eng_rrec[g][0])
-          || (eng_busy[g][1] && eng_cons[g][1] && eng_rrec[g][1]) || (eng_linger[g] > 0);
-      eng_status[g].remaining = eng_status[g].active ? eng_remaining[g] : '0;
+      eng_status[g].active    = eng_decoding[g] || (eng_linger[g] > 0) || hold_active[g];
+      eng_status[g].remaining = eng_remaining[g];
+      eng_status[g].movable   = movable[g];
+      eng_status[g].wait_slot = !eng_slot[g];
+      eng_status[g].taken     = eng_taken[g];
+      eng_status[g].moved     = eng_moved[g];
       res[g] = res_q[g];
       if (res_valid[g] && eng_sees[res_ring_q[g][0]]) res[g].aborted = 1'b1;
     end
   end
+
+  // a decode job by set and key, PBCH jobs under a set number of their own
+  function automatic logic [69:0] job_id(shm_dec_job_t j);
+    logic [53:0] key;
+    key = key_of(j.llr_addr, j.e, j.a);
+    return j.pbch ? {16'hFFFF, key} : {16'(set_of_job(j)), key};
+  endfunction
 
   int pbch_dispatched[int];
 
@@ -1174,10 +1231,14 @@ module tb_search;
   // A prefetch takes a buffer, which is freed when the LLRs of a bound job
   // are in its slot or when the read of a dropped job has returned. A bind
   // goes to the oldest prefetched job that is neither bound nor dropped.
+  // With two engines the buffer is held from then on until the job starts,
+  // because a move writes the same LLRs again into the new slot.
   typedef struct {
     shm_dec_job_t job;
     bit           bound;
     bit           dropped;
+    bit           held;
+    bit           gated;
     int           engine;
     int           slot;
     longint       read_at;
@@ -1189,7 +1250,9 @@ module tb_search;
   bit                  rrec_loose = 1;
   bit                  rrec_hold = 0;
   bit                  rrec_steady = 0;
+  int                  rrec_quota = -1;
   bit                  bind_hold = 0;
+  int                  bind_quota = -1;
   int                  rrec_lat = 150;
   bit                  bind_due                       [NE] [2];
   shm_dec_job_t        bind_job                       [NE] [2];
@@ -1197,6 +1260,9 @@ module tb_search;
   int                  binds = 0;
   int                  rrec_drops = 0;
   int                  unbound_max = 0;
+  int                  held_max = 0;
+  bit                  fill_armed = 0;
+  int                  writes_out_age = 0;
   bit                  gate_armed = 0;
   bit                  gate_waiting = 0;
   logic         [53:0] gate_key;
@@ -1210,6 +1276,39 @@ module tb_search;
     return n;
   endfunction
 
+  // unbound jobs that the unit may still give a slot
+  function automatic int live_unbound();
+    int n;
+    n = 0;
+    foreach (rbufs[i])
+    if (!rbufs[i].bound && !rbufs[i].dropped && !abort[rbufs[i].job.ring]) n++;
+    return n;
+  endfunction
+
+  function automatic int held_count();
+    int n;
+    n = 0;
+    foreach (rbufs[i]) if (rbufs[i].held) n++;
+    return n;
+  endfunction
+
+  // a PBCH job in flight that will write a record, known by its key alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit writes_record(shm_dec_job_t j);
+    logic [53:0] key;
+    key = key_of(j.llr_addr, j.e, j.a);
+    return j.pbch && outcomes.exists(key) && outcomes[key].status != SHM_DEC_LLR_ERR;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic bit pbch_record_due();
+    for (int g = 0; g < NE; g++) begin
+      for (int z = 0; z < 2; z++) if (eng_busy[g][z] && writes_record(eng_job[g][z])) return 1;
+    end
+    foreach (rbufs[i]) if (!rbufs[i].dropped && writes_record(rbufs[i].job)) return 1;
+    return 0;
+  endfunction
+
   function automatic void take_prefetch(shm_dec_job_t j);
     rbuf_t b;
     if (rr.ring != j.ring || rr.llr_addr != j.llr_addr || rr.e != j.e || rr.n_log != j.n_log
@@ -1219,12 +1318,19 @@ module tb_search;
     b.job      = j;
     b.bound    = 0;
     b.dropped  = 0;
+    b.held     = 0;
+    b.gated    = 0;
     b.engine   = 0;
     b.slot     = 0;
     b.read_at  = cycle + longint'($urandom_range(2, rrec_lat));
     b.bound_at = 0;
+    if (fill_armed && j.ring == 2'd1 && pbch_record_due()) begin
+      b.gated    = 1;
+      fill_armed = 0;
+    end
     rbufs.push_back(b);
     prefetches++;
+    if (rrec_quota > 0) rrec_quota--;
   endfunction
 
   function automatic void take_bind();
@@ -1232,6 +1338,7 @@ module tb_search;
     int z;
     g = int'(rb.engine);
     z = int'(rb.slot);
+    if (bind_quota > 0) bind_quota--;
     foreach (rbufs[i]) begin
       if (!rbufs[i].bound && !rbufs[i].dropped) begin
         if (g >= NE || bind_due[g][z]) error($sformatf("bind to engine %0d slot %0d twice", g, z));
@@ -1250,6 +1357,53 @@ module tb_search;
     error("bind with no prefetched job");
   endfunction
 
+  // A move takes the held buffer of the slot that the job leaves and writes
+  // its LLRs into the new slot, as after a bind.
+  function automatic void take_move();
+    int from_g;
+    int from_z;
+    int to_g;
+    int to_z;
+    int found;
+    from_g = int'(mv.from.engine);
+    from_z = int'(mv.from.slot);
+    to_g   = int'(mv.to.engine);
+    to_z   = int'(mv.to.slot);
+    found  = -1;
+    foreach (rbufs[i]) begin
+      if (rbufs[i].held && rbufs[i].engine == from_g && rbufs[i].slot == from_z) begin
+        if (found >= 0)
+          error($sformatf("two buffers held for engine %0d slot %0d", from_g, from_z));
+        found = i;
+      end
+    end
+    if (found < 0) begin
+      error($sformatf("move from engine %0d slot %0d with no buffer held", from_g, from_z));
+      return;
+    end
+    if (from_g >= NE || to_g >= NE) begin
+      error($sformatf("move from engine %0d to engine %0d", from_g, to_g));
+      return;
+    end
+    if (rbufs[found].job != eng_job[from_g][from_z])
+      error($sformatf("buffer of engine %0d slot %0d held for another job", from_g, from_z));
+    if (bind_due[to_g][to_z])
+      error($sformatf("move to engine %0d slot %0d beside a bind", to_g, to_z));
+    rbufs[found].held     = 0;
+    rbufs[found].engine   = to_g;
+    rbufs[found].slot     = to_z;
+    rbufs[found].bound_at = cycle;
+    bind_due[to_g][to_z]  = 1;
+    bind_job[to_g][to_z]  = rbufs[found].job;
+  endfunction
+
+  // the buffer held for a slot is freed when its job starts or is dropped
+  function automatic void release_held(int g, int z);
+    for (int i = rbufs.size() - 1; i >= 0; i--) begin
+      if (rbufs[i].held && rbufs[i].engine == g && rbufs[i].slot == z) rbufs.delete(i);
+    end
+  endfunction
+
   // Now and then rate recovery has more buffers than the unit may fill, so
   // that the unit's own bound is what holds the prefetches back.
   always @(posedge clk) begin
@@ -1259,27 +1413,141 @@ module tb_search;
     end
   end
 
+  // ===========================================================================
+  // Moves
+  // ===========================================================================
+
+  typedef struct {
+    longint      at;
+    int          from;
+    int          to;
+    logic [69:0] job;
+  } move_t;
+
+  move_t       move_log         [$];
+  int          moved_to         [logic [69:0]];
+  int          starts_at_move   [logic [69:0]];
+  int          eng_starts       [NE];
+  int          started_on       [logic [69:0]];
+  longint      started_at       [logic [69:0]];
+  int          starts = 0;
+  int          moves_deferred = 0;
+
+  localparam int MoveMin = 128;
+
+  // idle as the unit sees it, with a killed slot busy until the unit frees it
+  // and no result left to take
+  function automatic bit target_idle(int g);
+    bit idle;
+    idle = 1;
+    for (int e = 0; e < NE; e++) begin
+      if (e != g) continue;
+      if (eng_status[e].active || res_valid[e]) idle = 0;
+      for (int z = 0; z < 2; z++) begin
+        if (eng_busy[e][z] || (eng_dead[e][z] && dut.u_dispatch.busy_q[e][z])) idle = 0;
+      end
+    end
+    return idle;
+  endfunction
+
+  // A waiting job moves in every cycle in which its engine reports it
+  // movable with more than MoveMin cycles left, the other engine is idle and
+  // no prefetched job waits for a slot. The job register and the construction
+  // queue can hold a move back for a cycle, which is counted.
+  function automatic void check_move();
+    int from;
+    from = -1;
+    for (int g = 0; g < NE; g++) begin
+      if (eng_move[g]) begin
+        if (from >= 0) error("two moves in one cycle");
+        from = g;
+      end
+    end
+    if (NE == 1) begin
+      if (mv_valid || from >= 0) error("move raised with one engine");
+      return;
+    end
+    if (mv_valid != (from >= 0)) error("move to rate recovery and to the engine disagree");
+    for (int g = 0; g < NE; g++) begin
+      bit want;
+      want = movable[g] && eng_remaining[g] > 16'(MoveMin) && target_idle(NE - 1 - g)
+          && live_unbound() == 0;
+      if (from == g && !want)
+        error($sformatf(
+              "move from engine %0d: movable %0d, %0d cycles left, target idle %0d, %0d unbound",
+              g, movable[g], eng_remaining[g], target_idle(NE - 1 - g), live_unbound()));
+      if (want && from != g) begin
+        if (dut.u_dispatch.out_valid_q || dut.u_dispatch.cons_full) moves_deferred++;
+        else
+          error($sformatf("job waiting in engine %0d not moved to idle engine %0d", g, NE - 1 - g));
+      end
+    end
+    if (from < 0) return;
+    if (int'(mv.from.engine) != from || mv.from.slot != !eng_slot[from])
+      error($sformatf("move from engine %0d names engine %0d slot %0d", from, mv.from.engine,
+                      mv.from.slot));
+    if (int'(mv.to.engine) != NE - 1 - from || mv.to.slot != 1'b0)
+      error($sformatf("move to engine %0d slot %0d", mv.to.engine, mv.to.slot));
+    begin
+      move_t m;
+      m.at   = cycle;
+      m.from = from;
+      m.to   = NE - 1 - from;
+      m.job  = job_id(eng_job[from][!eng_slot[from]]);
+      // a job moves back only once the engine that took it has started another
+      if (moved_to.exists(m.job) && eng_starts[from] == starts_at_move[m.job])
+        error("job moved back before its engine started another");
+      moved_to[m.job]       = m.to;
+      starts_at_move[m.job] = eng_starts[m.to];
+      move_log.push_back(m);
+    end
+  endfunction
+
+  function automatic void note_start(int g, shm_dec_job_t j);
+    logic [69:0] id;
+    id = job_id(j);
+    if (started_on.exists(id))
+      error($sformatf("job tag %0d started on engine %0d after engine %0d", j.tag, g,
+                      started_on[id]));
+    if (moved_to.exists(id) && moved_to[id] != g)
+      error($sformatf("moved job tag %0d started on engine %0d, not %0d", j.tag, g, moved_to[id]));
+    started_on[id] = g;
+    started_at[id] = cycle;
+    starts++;
+    for (int e = 0; e < NE; e++) if (e == g) eng_starts[e]++;
+  endfunction
+
+  // ===========================================================================
+  // Engine and rate-recovery model
+  // ===========================================================================
+
   always @(posedge clk) begin
     if (!rst_ni) begin
       cq_ready <= 1'b0;
       for (int g = 0; g < NE; g++) begin
-        res_valid[g]     <= 1'b0;
-        res_q[g]         <= '0;
-        res_ring_q[g]    <= '0;
-        eng_remaining[g] <= '0;
-        eng_linger[g]    <= 0;
+        res_valid[g]    <= 1'b0;
+        res_q[g]        <= '0;
+        res_ring_q[g]   <= '0;
+        eng_linger[g]   <= 0;
+        eng_decoding[g] <= 1'b0;
+        eng_slot[g]     <= 1'b0;
+        eng_pred_end[g] <= 0;
+        eng_taken[g]    <= '0;
+        eng_moved[g]    <= 1'b0;
+        hold_active[g]  <= 1'b0;
         eng_res_slot[g] = 0;
         res_aborted_age[g] = 0;
         for (int z = 0; z < 2; z++) begin
-          eng_busy[g][z]  <= 1'b0;
-          eng_cons[g][z]  <= 1'b0;
-          eng_rrec[g][z]  <= 1'b0;
-          eng_ready[g][z] <= 0;
-          eng_dead[g][z]  <= 1'b0;
+          eng_busy[g][z]    <= 1'b0;
+          eng_cons[g][z]    <= 1'b0;
+          eng_rrec[g][z]    <= 1'b0;
+          eng_ready[g][z]   <= 0;
+          eng_dead[g][z]    <= 1'b0;
+          eng_started[g][z] <= 1'b0;
           dead_age[g][z] = 0;
         end
       end
-      for (int t = 0; t < 16; t++) in_engine[t] = 0;
+      for (int t = 0; t < Tags; t++) in_engine[t] = 0;
       rr_ready <= 1'b0;
       rb_ready <= 1'b0;
       rbufs.delete();
@@ -1290,7 +1558,8 @@ module tb_search;
         abort_delay[r] = 0;
       end
     end else begin
-      // unbound jobs of an aborting ring are dropped before any bind
+      // unbound jobs of an aborting ring are dropped before any bind, and
+      // buffers held for the ring are freed
       for (int r = 0; r < 2; r++) begin
         if (abort[r]) begin
           foreach (rbufs[i]) begin
@@ -1299,10 +1568,14 @@ module tb_search;
               rrec_drops++;
             end
           end
+          for (int i = rbufs.size() - 1; i >= 0; i--) begin
+            if (rbufs[i].held && int'(rbufs[i].job.ring) == r) rbufs.delete(i);
+          end
         end
       end
       if (rr_valid && !rr_ready) error("prefetch request offered while rate recovery is not ready");
       if (rb_valid && !rb_ready) error("bind offered while rate recovery is not ready");
+      check_move();
       if (rr_valid && rr_ready) begin
         take_prefetch(dut.u_dispatch.fetch_job);
         if (gate_armed && !dut.u_dispatch.fetch_job.pbch && key_of(
@@ -1315,16 +1588,22 @@ module tb_search;
         end
       end
       if (rb_valid && rb_ready) take_bind();
+      if (mv_valid) take_move();
       if (unbound_count(-1) > CFG.llr_buffers)
         error($sformatf("%0d prefetched jobs unbound", unbound_count(-1)));
       if (unbound_count(-1) > unbound_max) unbound_max = unbound_count(-1);
+      if (held_count() > held_max) held_max = held_count();
 
       // LLRs reach a bound slot once read and after the engine took the job
+      writes_out_age = (pwr_queue.size() > 0 || prsp_queue.size() > 0) ? writes_out_age + 1 : 0;
       for (int i = rbufs.size() - 1; i >= 0; i--) begin
+        bit due;
+        due = rbufs[i].bound && !rbufs[i].held && cycle >= rbufs[i].read_at
+            && cycle >= rbufs[i].bound_at + 3
+            && !(rbufs[i].gated && writes_out_age < 4 && cycle < rbufs[i].read_at + 5000);
         if (rbufs[i].dropped && cycle >= rbufs[i].read_at) begin
           rbufs.delete(i);
-        end else if (rbufs[i].bound && cycle >= rbufs[i].read_at
-                     && cycle >= rbufs[i].bound_at + 3) begin
+        end else if (due) begin
           int g;
           int z;
           g = rbufs[i].engine;
@@ -1334,19 +1613,21 @@ module tb_search;
               error($sformatf("bound engine %0d slot %0d does not hold its job", g, z));
             eng_rrec[g][z] <= 1'b1;
           end
-          rbufs.delete(i);
+          if (NE > 1) rbufs[i].held = 1;
+          else rbufs.delete(i);
         end
       end
 
-      rr_ready <= !rrec_hold && !gate_waiting && (rbufs.size() < rrec_buffers) && ($urandom_range(
-          0, 3
-      ) != 0 || rrec_steady);
-      rb_ready <= !bind_hold && ($urandom_range(0, 4) != 0);
+      rr_ready <= !rrec_hold && !gate_waiting && rrec_quota != 0 && (rbufs.size() < rrec_buffers)
+          && ($urandom_range(0, 3) != 0 || rrec_steady);
+      rb_ready <= !bind_hold && bind_quota != 0 && ($urandom_range(0, 4) != 0);
 
       cq_ready <= $urandom_range(0, 2) != 0;
       for (int g = 0; g < NE; g++) begin
-        eng_remaining[g] <= 16'($urandom_range(0, 3));
         if (eng_linger[g] > 0) eng_linger[g] <= eng_linger[g] - 1;
+        hold_active[g] <= cycle + 1 < hold_until[g];
+        eng_taken[g]   <= '0;
+        eng_moved[g]   <= eng_move[g];
       end
 
       // construction requests follow their job
@@ -1366,6 +1647,15 @@ module tb_search;
       end
 
       for (int g = 0; g < NE; g++) begin
+        int produce;
+        int pick;
+
+        // a move frees the waiting slot at once
+        if (eng_move[g]) begin
+          eng_busy[g][!eng_slot[g]] <= 1'b0;
+          in_engine[eng_job[g][!eng_slot[g]].tag] = 0;
+        end
+
         // job acceptance, into the slot named by the bind of the job
         if (job_valid[g] && job_ready[g]) begin
           bit z;
@@ -1381,20 +1671,22 @@ module tb_search;
             error($sformatf("bind of engine %0d slot %0d named another job", g, z));
           bind_due[g][z] = 0;
           if (in_engine[job[g].job.tag]) error("tag already in an engine");
-          for (int t = 0; t < 16; t++) begin
+          for (int t = 0; t < Tags; t++) begin
             if (in_engine[t] && tag_set[t] != set_of_job(job[g].job)) mixed_sets++;
           end
           tag_set[job[g].job.tag]   = set_of_job(job[g].job);
           in_engine[job[g].job.tag] = 1;
-          eng_busy[g][z]  <= 1'b1;
-          eng_job[g][z]   <= job[g].job;
-          eng_cons[g][z]  <= 1'b0;
-          eng_rrec[g][z]  <= 1'b0;
-          eng_ready[g][z] <= cycle + longint'($urandom_range(8, lat_max));
+          eng_since[g][z]           = cycle;
+          eng_busy[g][z]    <= 1'b1;
+          eng_job[g][z]     <= job[g].job;
+          eng_cons[g][z]    <= 1'b0;
+          eng_rrec[g][z]    <= 1'b0;
+          eng_started[g][z] <= 1'b0;
+          eng_ready[g][z]   <= longint'(1) << 60;
         end
 
         // slots of an aborted ring are freed once filled, without a result,
-        // and a filled one may still answer before the engine sees the abort
+        // and the decoding one may still answer before the engine sees the abort
         for (int z = 0; z < 2; z++) begin
           if (eng_busy[g][z] && abort[eng_job[g][z].ring] && !sees(
                   eng_job[g][z].ring[0]
@@ -1419,6 +1711,8 @@ module tb_search;
                   !(job_valid[g] && job_ready[g] && job[g].slot == z[0])) begin
             eng_busy[g][z] <= 1'b0;
             eng_dead[g][z] <= 1'b1;
+            if (eng_decoding[g] && eng_slot[g] == z[0]) eng_decoding[g] <= 1'b0;
+            release_held(g, z);
             dead_age[g][z] = 0;
             dead_tag[g][z] = eng_job[g][z].tag;
             last_kill_ring[g][z] = int'(eng_job[g][z].ring);
@@ -1467,46 +1761,89 @@ module tb_search;
                 ) == gate_key)
               gate_waiting = 0;
           end
-          eng_linger[g] <= ($urandom_range(0, 1) != 0) ? $urandom_range(1, 6) : 0;
-        end else if (!res_valid[g]) begin
-          bit picked;
-          picked = 0;
-          for (int z0 = 0; z0 < 2; z0++) begin
-            int z;
-            z = (z0 + int'(cycle[0])) % 2;
-            if (!picked && eng_busy[g][z] && eng_cons[g][z] && eng_rrec[g][z] && !sees(
-                    eng_job[g][z].ring[0]
-                ) && cycle >= eng_ready[g][z] &&
-                    !(job_valid[g] && job_ready[g] && job[g].slot == z[0])) begin
-              logic [53:0] key;
-              shm_dec_result_t r;
-              key = key_of(eng_job[g][z].llr_addr, eng_job[g][z].e, eng_job[g][z].a);
-              r = '0;
-              r.tag = eng_job[g][z].tag;
-              r.cycles = 16'($urandom());
-              if (outcomes.exists(key)) begin
-                r.status = outcomes[key].status;
-                r.payload = outcomes[key].payload;
-                r.metric = outcomes[key].metric;
-                r.rnti_idx = outcomes[key].rnti_idx;
-                r.early_exit = outcomes[key].early;
-              end
-              if (abort[eng_job[g][z].ring]) late_results++;
-              // the directed abort starts with this result held
-              if (abort_on_result && eng_job[g][z].ring == 2'd0 && !abort[0]) begin
-                abort_on_result   = 0;
-                abort_from_result = 1;
-                abort_cmd[0]      = 1;
-                rb_ready <= 1'b1;
-              end
-              res_valid[g] <= 1'b1;
-              res_q[g] <= r;
-              res_ring_q[g] <= eng_job[g][z].ring;
-              eng_res_slot[g] = z;
-              picked = 1;
-              eng_ready[g][z] <= longint'(1) << 60;
+          eng_linger[g] <= ($urandom_range(0, 1) != 0 && !linger_off) ? $urandom_range(1, 6) : 0;
+        end
+
+        // end of the decode
+        produce = -1;
+        if (!res_valid[g] && eng_decoding[g] && cycle >= eng_ready[g][eng_slot[g]]
+            && !sees(eng_job[g][eng_slot[g]].ring[0])) begin
+          produce = int'(eng_slot[g]);
+          eng_decoding[g] <= 1'b0;
+        end
+
+        // start of the older loaded slot, never in the cycle in which a
+        // decode ends or its job leaves; an LLR error returns at once
+        pick = -1;
+        if (!eng_decoding[g]) begin
+          for (int z = 0; z < 2; z++) begin
+            logic [53:0] key;
+            key = key_of(eng_job[g][z].llr_addr, eng_job[g][z].e, eng_job[g][z].a);
+            if (!eng_busy[g][z] || !eng_cons[g][z] || !eng_rrec[g][z] || eng_started[g][z]
+                || abort[eng_job[g][z].ring] || (eng_move[g] && z[0] == !eng_slot[g])
+                || (start_after.exists(key) && cycle < start_after[key]))
+              continue;
+            if (pick < 0 || eng_since[g][z] < eng_since[g][pick]) pick = z;
+          end
+        end
+        if (pick >= 0) begin
+          logic [53:0] key;
+          bit llr_err;
+          key = key_of(eng_job[g][pick].llr_addr, eng_job[g][pick].e, eng_job[g][pick].a);
+          llr_err = outcomes.exists(key) && outcomes[key].status == SHM_DEC_LLR_ERR;
+          if (!llr_err || (!res_valid[g] && produce < 0)) begin
+            timing_t t;
+            if (job_timing.exists(key)) begin
+              t = job_timing[key];
+            end else begin
+              t.run  = $urandom_range(8, lat_max);
+              t.pred = t.run;
+              if ($urandom_range(0, 2) == 0) t.pred += $urandom_range(0, 2 * lat_max);
+            end
+            note_start(g, eng_job[g][pick]);
+            release_held(g, pick);
+            eng_slot[g]          <= pick[0];
+            eng_started[g][pick] <= 1'b1;
+            eng_taken[g]         <= 2'b01 << pick;
+            if (llr_err) begin
+              produce = pick;
+            end else begin
+              eng_decoding[g]    <= 1'b1;
+              eng_ready[g][pick] <= cycle + longint'(t.run);
+              eng_pred_end[g]    <= cycle + longint'(t.pred);
             end
           end
+        end
+
+        if (produce >= 0) begin
+          logic [53:0] key;
+          shm_dec_result_t r;
+          int z;
+          z = produce;
+          key = key_of(eng_job[g][z].llr_addr, eng_job[g][z].e, eng_job[g][z].a);
+          r = '0;
+          r.tag = eng_job[g][z].tag;
+          r.cycles = 16'($urandom());
+          if (outcomes.exists(key)) begin
+            r.status = outcomes[key].status;
+            r.payload = outcomes[key].payload;
+            r.metric = outcomes[key].metric;
+            r.rnti_idx = outcomes[key].rnti_idx;
+            r.early_exit = outcomes[key].early;
+          end
+          if (abort[eng_job[g][z].ring]) late_results++;
+          // the directed abort starts with this result held
+          if (abort_on_result && eng_job[g][z].ring == 2'd0 && !abort[0]) begin
+            abort_on_result   = 0;
+            abort_from_result = 1;
+            abort_cmd[0]      = 1;
+            rb_ready <= 1'b1;
+          end
+          res_valid[g] <= 1'b1;
+          res_q[g] <= r;
+          res_ring_q[g] <= eng_job[g][z].ring;
+          eng_res_slot[g] = z;
+          eng_ready[g][z] <= longint'(1) << 60;
         end
       end
 
@@ -1522,6 +1859,9 @@ module tb_search;
       if (abort_from_result) begin
         abort_delay[0]    = 0;
         abort_from_result = 0;
+      end
+      for (int r = 0; r < 2; r++) begin
+        if (abort_from[r] != 0 && cycle + 1 == abort_from[r]) abort_cmd[r] = 1;
       end
     end
     // the sequence asks for aborts, and the edge that offers the directed
@@ -1639,6 +1979,7 @@ module tb_search;
     // never after an earlier failing job whose error the unit has taken
     x = sets[id].order.exists(key) ? sets[id].order[key] : -1;
     if (x < 0) error($sformatf("set %0d dispatched a job it does not expand", id));
+    if (id == trace_set) dispatch_trace.push_back(x);
     if (err_index.exists(id)) begin
       foreach (err_index[id][i]) begin
         if (err_index[id][i] < x && err_cycle[id][i] < cycle)
@@ -2274,12 +2615,17 @@ module tb_search;
     for (int i = 0; i < 3; i++) busy_set();
     for (int i = 0; i < ((r == 0) ? 40 : 8); i++) random_pbch();
     pbch_fast = 1;
+    // A PBCH job rarely loads while an earlier one writes its record, so the
+    // LLRs of one are held back until a record write is outstanding.
+    if (r == 1) fill_armed = 1;
     start = cycle;
     while (!(unfilled_job(
         r
     ) && (r == 0 ? (wr_queue.size() > 0 || rsp_queue.size() > 0) :
           (pwr_queue.size() > 0 || prsp_queue.size() > 0))) && cycle - start < 40000)
       @(posedge clk);
+    fill_armed = 0;
+    foreach (rbufs[i]) rbufs[i].gated = 0;
     if (!unfilled_job(r)) error($sformatf("held abort of ring %0d found no job being filled", r));
     if (r == 0) hit_rsp_stall = 1;
     else pbch_rsp_stall = 1;
@@ -2337,6 +2683,24 @@ module tb_search;
     wait (cpl_count == sets.size() && pbch_cpl_count == pbchs.size());
     repeat (20) @(posedge clk);
   endtask
+
+  localparam longint CaseWait = 20000;
+
+  function automatic logic [69:0] set_job(set_c s, logic [5:0] j);
+    return {16'(s.id), key_of(s.addr[j], s.e[j], s.desc.size_a[0])};
+  endfunction
+
+  // in a slot with its construction and LLRs, not started
+  function automatic bit job_loaded(logic [69:0] id);
+    for (int g = 0; g < NE; g++) begin
+      for (int z = 0; z < 2; z++) begin
+        if (eng_busy[g][z] && eng_cons[g][z] && eng_rrec[g][z] && !eng_started[g][z]
+            && job_id(eng_job[g][z]) == id)
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   function automatic void fix_outcome(set_c s, logic [5:0] j, shm_dec_status_e status);
     outcome_c o;
@@ -2453,11 +2817,14 @@ module tb_search;
     if (s.exp_jobs != 6 || s.exp_rec.size() != 6) error("duplicate case expects the wrong jobs");
   endtask
 
-  // PBCH jobs by ring priority beside a full pool
+  // PBCH jobs by ring priority beside a full pool. The set fills the window,
+  // or every entry that the PBCH jobs leave it.
   task automatic pbch_pool_case(logic [1:0] search_prio, logic [1:0] pbch_prio);
-    set_c s;
-    s = sized_set(16);
-    for (int j = 0; j < 16; j++) s.e[j] = 14'((j % 3 == 0) ? E512 : (j % 3 == 1) ? E128 : E256);
+    set_c   s;
+    longint start;
+    s = sized_set(CFG.reorder_depth);
+    for (int j = 0; j < CFG.reorder_depth; j++)
+      s.e[j] = 14'((j % 3 == 0) ? E512 : (j % 3 == 1) ? E128 : E256);
     prio_forced[0] = search_prio;
     prio_forced[1] = pbch_prio;
     prio_force = 1;
@@ -2465,11 +2832,132 @@ module tb_search;
     rrec_hold = 1;
     commit_set(s);
     for (int i = 0; i < 4; i++) random_pbch();
-    wait_pool(8);
+    start = cycle;
+    while (!(int'(dut.u_window.count_q) == CFG.reorder_depth && $countones(dut.u_pool.valid_q) >=
+             CFG.reorder_depth - 4) && cycle - start < 40000)
+      @(posedge clk);
+    if (int'(dut.u_window.count_q) != CFG.reorder_depth)
+      error("window never full beside PBCH jobs");
+    repeat (2) @(posedge clk);
+    full_pools++;
     rrec_hold = 0;
     wait_idle();
     prio_force = 0;
     pbch_fast  = 0;
+  endtask
+
+  // Every window entry waits in the pool, so the whole dispatch order of the
+  // set follows from N and expansion order alone.
+  int dispatch_trace[$];
+  int trace_set = -1;
+  int full_pools = 0;
+
+  function automatic int n_of_e(int e);
+    return (e == E512) ? 9 : (e == E256) ? 8 : 7;
+  endfunction
+
+  task automatic full_window_case();
+    set_c s;
+    int   order[$];
+    s = sized_set(CFG.reorder_depth);
+    for (int j = 0; j < CFG.reorder_depth; j++)
+      s.e[j] = 14'(((j * 7) % 5 == 0) ? E512 : ((j * 7) % 5 < 3) ? E128 : E256);
+    rrec_hold = 1;
+    commit_set(s);
+    wait_pool(CFG.reorder_depth);
+    trace_set = s.id;
+    dispatch_trace.delete();
+    full_pools++;
+    rrec_hold = 0;
+    wait_idle();
+    trace_set = -1;
+    for (int n = 9; n >= 7; n--) begin
+      for (int j = 0; j < CFG.reorder_depth; j++) if (n_of_e(int'(s.e[j])) == n) order.push_back(j);
+    end
+    if (dispatch_trace.size() != order.size()) begin
+      error($sformatf("full window: %0d of %0d jobs dispatched", dispatch_trace.size(),
+                      order.size()));
+    end else begin
+      foreach (order[i]) begin
+        if (dispatch_trace[i] != order[i]) begin
+          error($sformatf("full window: dispatch %0d was job %0d, expected job %0d", i,
+                          dispatch_trace[i], order[i]));
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Two LLR errors of one set a few cycles apart. Jobs 1 and 8 fail and have
+  // N 512, so they are dispatched first, while job 0 ahead of them has N 128
+  // and waits in the pool, which keeps job 1 from retiring. The six jobs in
+  // between must all be flushed whichever error comes first. The pool
+  // flushes one job a cycle, so six of them outlast a gap of five cycles.
+  localparam int FailA = 1;
+  localparam int FailB = 8;
+  localparam int TwoErrorJobs = 10;
+
+  int two_error_gaps[$];
+
+  task automatic two_error_case(bit later_first, int gap);
+    set_c        s;
+    longint      start;
+    longint      release_at;
+    logic [53:0] first;
+    logic [53:0] second;
+    int          first_job;
+    s = sized_set(TwoErrorJobs);
+    for (int j = 0; j < TwoErrorJobs; j++) begin
+      s.e[j] = 14'((j == FailA || j == FailB) ? E512 : (j == 0 || j > FailB) ? E128 : E256);
+      fix_outcome(s, 6'(j), (j == FailA || j == FailB) ? SHM_DEC_LLR_ERR : SHM_DEC_HIT);
+    end
+    first_job = later_first ? FailB : FailA;
+    first  = key_of(s.addr[first_job], s.e[first_job], s.desc.size_a[0]);
+    second = key_of(s.addr[FailA+FailB-first_job], s.e[FailA+FailB-first_job], s.desc.size_a[0]);
+    start_after[first]  = longint'(1) << 60;
+    start_after[second] = longint'(1) << 60;
+    rrec_hold = 1;
+    commit_set(s);
+    wait_pool(TwoErrorJobs);
+    rrec_quota = 2;
+    rrec_hold  = 0;
+
+    // both failing jobs loaded, then released the given number of cycles apart
+    start = cycle;
+    while (!(job_loaded(set_job(s, 6'(FailA))) && job_loaded(set_job(s, 6'(FailB))))
+           && cycle - start < CaseWait)
+      @(posedge clk);
+    if (!(job_loaded(set_job(s, 6'(FailA))) && job_loaded(set_job(s, 6'(FailB)))))
+      error("two errors: failing jobs never loaded");
+    release_at = cycle + 4;
+    start_after[first]  = release_at;
+    start_after[second] = release_at + longint'(gap);
+    start = cycle;
+    while (!(err_index.exists(s.id) && err_index[s.id].size() == 2) && cycle - start < CaseWait)
+      @(posedge clk);
+    if (!(err_index.exists(s.id) && err_index[s.id].size() == 2)) begin
+      error("two errors: both errors never reached the unit");
+    end else begin
+      int apart;
+      apart = int'(err_cycle[s.id][1] - err_cycle[s.id][0]);
+      two_error_gaps.push_back(apart);
+      if (err_index[s.id][0] != first_job)
+        error($sformatf("two errors: job %0d failed first", err_index[s.id][0]));
+      if (apart < 1 || apart > 5) error($sformatf("two errors: %0d cycles apart", apart));
+    end
+    repeat (3) @(posedge clk);
+    rrec_quota = -1;
+    wait_idle();
+    start_after.delete(first);
+    start_after.delete(second);
+    if (s.exp_cpl.status != SHM_ST_READ_ERR || s.exp_cpl.fail_idx != 8'(FailA)
+        || s.exp_cpl.count != 1)
+      error("two errors: the wrong record is expected");
+    if (!was_dispatched(s, 0)) error("two errors: job 0 ahead of both errors never dispatched");
+    for (int j = FailA + 1; j < TwoErrorJobs; j++) begin
+      if (j != FailB && was_dispatched(s, 6'(j)))
+        error($sformatf("two errors: job %0d after the earlier error dispatched", j));
+    end
   endtask
 
   // An abort of the search ring with prefetched jobs that have no slot, jobs
@@ -2592,6 +3080,367 @@ module tb_search;
   endtask
 
   // ===========================================================================
+  // Move scenarios
+  // ===========================================================================
+
+  // Engine 0 decodes job X while job Y waits loaded beside it, and engine 1
+  // decodes job W. X and W are bound first, one to each idle engine, and Y
+  // once both decode, so it goes to engine 0, whose predicted rest is the
+  // shorter. W ends early, as an early exit would.
+  localparam int Other = NE - 1;
+  localparam int LongRun = 3000;
+  localparam int FarPred = 30000;
+
+  int moves_in_traffic = 0;
+  int move_cases = 0;
+
+  function automatic logic [53:0] pbch_key(pbch_c p);
+    return key_of(p.desc.llr_addr, 14'(SHM_PBCH_E), 8'(SHM_PBCH_A));
+  endfunction
+
+  function automatic logic [69:0] pbch_id(pbch_c p);
+    return {16'hFFFF, pbch_key(p)};
+  endfunction
+
+  function automatic void set_timing(logic [53:0] key, int pred, int run);
+    timing_t t;
+    t.pred = pred;
+    t.run  = run;
+    job_timing[key] = t;
+  endfunction
+
+  function automatic bit decoding_on(logic [69:0] id, int g);
+    for (int e = 0; e < NE; e++) begin
+      if (e == g && eng_decoding[e] && eng_busy[e][eng_slot[e]]
+          && job_id(eng_job[e][eng_slot[e]]) == id)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit loaded_on(logic [69:0] id, int g);
+    for (int e = 0; e < NE; e++) begin
+      for (int z = 0; z < 2; z++) begin
+        if (e == g && eng_busy[e][z] && eng_cons[e][z] && eng_rrec[e][z] && !eng_started[e][z]
+            && job_id(eng_job[e][z]) == id)
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  task automatic wait_stage(logic [69:0] x, logic [69:0] w, string what);
+    longint start;
+    start = cycle;
+    while (!(decoding_on(x, 0) && decoding_on(w, Other)) && cycle - start < CaseWait)
+      @(posedge clk);
+    if (!(decoding_on(x, 0) && decoding_on(w, Other)))
+      error($sformatf("%s: engines never both decoding", what));
+  endtask
+
+  task automatic wait_waiting(logic [69:0] y, string what);
+    longint start;
+    start = cycle;
+    while (!loaded_on(y, 0) && cycle - start < CaseWait) @(posedge clk);
+    if (!loaded_on(y, 0)) error($sformatf("%s: job never waiting beside the decode", what));
+  endtask
+
+  function automatic bit slots_empty(int g);
+    for (int e = 0; e < NE; e++) begin
+      if (e == g && (eng_busy[e][0] || eng_busy[e][1] || eng_decoding[e])) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic wait_engine_empty(int g, string what);
+    longint start;
+    start = cycle;
+    while (!slots_empty(g) && cycle - start < CaseWait) @(posedge clk);
+    if (!slots_empty(g)) error($sformatf("%s: engine %0d never emptied", what, g));
+  endtask
+
+  task automatic finish_abort(int r);
+    longint start;
+    start = cycle;
+    while (!(quiet[r] >= 4 && eng_sees[r] && engine_quiet(r))) begin
+      if (cycle - start > 20000) begin
+        error($sformatf("abort of ring %0d never went quiet", r));
+        break;
+      end
+      @(posedge clk);
+    end
+    abort_cmd[r]  = 0;
+    abort_from[r] = 0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic end_case(string what);
+    bind_quota        = -1;
+    hold_until[Other] = 0;
+    linger_off        = 0;
+    pbch_fast         = 0;
+    wait_idle();
+    if (held_count() != 0) error($sformatf("%s: %0d buffers held after the jobs left", what,
+                                           held_count()));
+    move_cases++;
+  endtask
+
+  function automatic int moves_of(logic [69:0] id);
+    int n;
+    n = 0;
+    foreach (move_log[i]) if (move_log[i].job == id) n++;
+    return n;
+  endfunction
+
+  // Jobs 0 and 1 of a set become X and W, job 2 becomes Y.
+  function automatic set_c move_set(shm_dec_status_e y_status, int x_run, int w_run);
+    set_c s;
+    s = sized_set(3);
+    for (int j = 0; j < 3; j++) s.e[j] = 14'(E512);
+    fix_outcome(s, 0, SHM_DEC_HIT);
+    fix_outcome(s, 1, SHM_DEC_HIT);
+    fix_outcome(s, 2, y_status);
+    set_timing(key_of(s.addr[0], s.e[0], s.desc.size_a[0]), LongRun, x_run);
+    set_timing(key_of(s.addr[1], s.e[1], s.desc.size_a[0]), FarPred, w_run);
+    set_timing(key_of(s.addr[2], s.e[2], s.desc.size_a[0]), 400, 400);
+    return s;
+  endfunction
+
+  // W ends, and the job waiting on engine 0 moves once it is loaded. Its
+  // result comes from engine 1 and the hits follow the candidates.
+  task automatic move_case(shm_dec_status_e y_status);
+    set_c s;
+    int   moves_before;
+    string what;
+    what = (y_status == SHM_DEC_LLR_ERR) ? "move of a failed read" : "move";
+    s = move_set(y_status, LongRun, 200);
+    moves_before = move_log.size();
+    bind_quota = 2;
+    commit_set(s);
+    wait_stage(set_job(s, 0), set_job(s, 1), what);
+    bind_quota = 1;
+    wait_waiting(set_job(s, 2), what);
+    end_case(what);
+    if (moves_of(set_job(s, 2)) != 1 || move_log.size() != moves_before + 1)
+      error($sformatf("%s: %0d moves of the waiting job, %0d in all", what,
+                      moves_of(set_job(s, 2)), move_log.size() - moves_before));
+    if (!started_on.exists(set_job(s, 2)) || started_on[set_job(s, 2)] != Other)
+      error($sformatf("%s: waiting job not taken by engine 1", what));
+    if (y_status == SHM_DEC_LLR_ERR && (s.exp_cpl.status != SHM_ST_READ_ERR
+        || s.exp_cpl.fail_idx != 8'd2 || s.exp_cpl.count != 2))
+      error($sformatf("%s: the wrong record is expected", what));
+  endtask
+
+  // Job 1 fails on engine 1 before the move, and the moved job 3 lies after
+  // it, so its hit is decoded and dropped.
+  task automatic move_after_error_case();
+    set_c   s;
+    longint start;
+    int     moves_before;
+    s = sized_set(4);
+    for (int j = 0; j < 4; j++) s.e[j] = 14'(E512);
+    fix_outcome(s, 0, SHM_DEC_HIT);
+    fix_outcome(s, 1, SHM_DEC_LLR_ERR);
+    fix_outcome(s, 2, SHM_DEC_HIT);
+    fix_outcome(s, 3, SHM_DEC_HIT);
+    set_timing(key_of(s.addr[0], s.e[0], s.desc.size_a[0]), LongRun, LongRun);
+    set_timing(key_of(s.addr[2], s.e[2], s.desc.size_a[0]), FarPred, 300);
+    set_timing(key_of(s.addr[3], s.e[3], s.desc.size_a[0]), 400, 400);
+    moves_before = move_log.size();
+    bind_quota = 2;
+    commit_set(s);
+    start = cycle;
+    while (!(err_index.exists(s.id) && decoding_on(set_job(s, 0), 0)) && cycle - start < CaseWait)
+      @(posedge clk);
+    for (int j = 0; j < 4; j++) begin
+      if (!was_dispatched(s, 6'(j)))
+        error($sformatf("error ahead of a move: job %0d not dispatched before the error", j));
+    end
+    bind_quota = 1;
+    start = cycle;
+    while (!decoding_on(set_job(s, 2), Other) && cycle - start < CaseWait) @(posedge clk);
+    bind_quota = 1;
+    wait_waiting(set_job(s, 3), "error ahead of a move");
+    end_case("error ahead of a move");
+    if (moves_of(set_job(s, 3)) != 1 || move_log.size() != moves_before + 1)
+      error("error ahead of a move: job 3 did not move once");
+    if (!started_on.exists(set_job(s, 3)) || started_on[set_job(s, 3)] != Other)
+      error("error ahead of a move: job 3 not decoded on engine 1");
+    if (s.exp_cpl.status != SHM_ST_READ_ERR || s.exp_cpl.fail_idx != 8'd1 || s.exp_cpl.count != 1)
+      error("error ahead of a move: the wrong record is expected");
+  endtask
+
+  // The engines hold a PBCH job each and a search job waits on engine 0.
+  // Engine 1 reports active until the release, and an abort of the ring
+  // given comes in the cycle of the release or the one after.
+  task automatic move_abort_case(int ring, int after);
+    pbch_c  x;
+    pbch_c  w;
+    set_c   s;
+    longint release_at;
+    int     moves_before;
+    string  what;
+    what = $sformatf("abort of ring %0d %0d cycles after the release", ring, after);
+    pbch_fast = 1;
+    hold_until[Other] = longint'(1) << 60;
+    bind_quota = 2;
+    x = new_pbch(SHM_DEC_HIT, 0, 0);
+    w = new_pbch(SHM_DEC_MISS, 0, 0);
+    set_timing(pbch_key(x), LongRun, LongRun);
+    set_timing(pbch_key(w), FarPred, 200);
+    wait_stage(pbch_id(x), pbch_id(w), what);
+    s = sized_set(1);
+    s.e[0] = 14'(E512);
+    fix_outcome(s, 0, SHM_DEC_HIT);
+    commit_set(s);
+    bind_quota = 1;
+    wait_waiting(set_job(s, 0), what);
+    wait_engine_empty(Other, what);
+    moves_before = move_log.size();
+    release_at = cycle + 8;
+    hold_until[Other] = release_at;
+    abort_from[ring] = release_at + longint'(after);
+    while (cycle < release_at + 4) @(posedge clk);
+    if (ring == 0 && after == 0 && move_log.size() != moves_before)
+      error($sformatf("%s: the job moved", what));
+    if (ring == 0 && after == 1 && !(move_log.size() == moves_before + 1
+        && move_log[move_log.size()-1].at == release_at))
+      error($sformatf("%s: no move in the cycle of the release", what));
+    if (ring == 1 && move_log.size() != moves_before) error($sformatf("%s: the job moved", what));
+    finish_abort(ring);
+    end_case(what);
+    if (ring == 0 && started_on.exists(set_job(s, 0)))
+      error($sformatf("%s: the job of the aborted ring was decoded", what));
+    if (ring == 1 && !(started_on.exists(set_job(s, 0)) && started_on[set_job(s, 0)] == 0))
+      error($sformatf("%s: the waiting job was not decoded on its own engine", what));
+    if (ring == 1 && started_on.exists(pbch_id(x)) && !x.aborted)
+      error($sformatf("%s: the decoding job was not aborted", what));
+  endtask
+
+  // Engine 1 turns idle in the last cycle of the decode beside the waiting
+  // job (at 0), so the job moves then, or one cycle later (at 1), when the
+  // engine is no longer decoding and starts the job itself.
+  task automatic move_at_end_case(int at);
+    set_c   s;
+    longint last;
+    int     moves_before;
+    string  what;
+    what = (at == 0) ? "move at the end of the decode" : "start after the end of the decode";
+    s = move_set(SHM_DEC_HIT, 1200, 200);
+    hold_until[Other] = longint'(1) << 60;
+    moves_before = move_log.size();
+    bind_quota = 2;
+    commit_set(s);
+    wait_stage(set_job(s, 0), set_job(s, 1), what);
+    bind_quota = 1;
+    wait_waiting(set_job(s, 2), what);
+    wait_engine_empty(Other, what);
+    last = eng_ready[0][eng_slot[0]];
+    if (!decoding_on(set_job(s, 0), 0) || !(last - cycle inside {[6 : longint'(LongRun)]})) begin
+      error($sformatf("%s: the decode beside the job ends too soon", what));
+      last = 0;
+    end else begin
+      hold_until[Other] = last + longint'(at);
+      while (cycle < last + 1) @(posedge clk);
+      if (!(res_valid[0] && res_q[0].tag == eng_job[0][eng_slot[0]].tag))
+        error($sformatf("%s: no result in the cycle after the decode", what));
+    end
+    end_case(what);
+    if (at == 0) begin
+      if (!(move_log.size() == moves_before + 1 && move_log[move_log.size()-1].at == last))
+        error($sformatf("%s: no move in the last cycle of the decode", what));
+      if (!started_on.exists(set_job(s, 2)) || started_on[set_job(s, 2)] != Other)
+        error($sformatf("%s: moved job not decoded on engine 1", what));
+    end else begin
+      if (move_log.size() != moves_before) error($sformatf("%s: the job moved", what));
+      if (!started_on.exists(set_job(s, 2)) || started_on[set_job(s, 2)] != 0
+          || started_at[set_job(s, 2)] != last + 1)
+        error($sformatf("%s: job not started on engine 0 in the cycle after the decode", what));
+    end
+  endtask
+
+  // The job moves in the cycle after the unit takes the result of engine 1.
+  task automatic move_behind_result_case();
+    set_c   s;
+    longint taken;
+    longint start;
+    int     moves_before;
+    s = move_set(SHM_DEC_HIT, LongRun, 600);
+    linger_off = 1;
+    moves_before = move_log.size();
+    bind_quota = 2;
+    commit_set(s);
+    wait_stage(set_job(s, 0), set_job(s, 1), "move behind a result");
+    bind_quota = 1;
+    wait_waiting(set_job(s, 2), "move behind a result");
+    taken = 0;
+    start = cycle;
+    while (move_log.size() == moves_before && cycle - start < CaseWait) begin
+      @(posedge clk);
+      if (res_valid[Other] && res_ready[Other]) taken = cycle;
+    end
+    end_case("move behind a result");
+    if (taken == 0 || move_log.size() != moves_before + 1
+        || move_log[move_log.size()-1].at != taken + 1)
+      error("move behind a result: the job did not move in the cycle after the result was taken");
+  endtask
+
+  // A PBCH job and then a search job wait unbound when the PBCH ring aborts
+  // in the cycle in which engine 1 turns idle. The dropped PBCH job leaves
+  // the search job waiting for a slot, so nothing moves until it is bound.
+  // The job may move later, once the search job has been decoded.
+  task automatic move_beside_dropped_case();
+    set_c   s;
+    set_c   late;
+    pbch_c  p;
+    longint start;
+    longint release_at;
+    int     moves_before;
+    string  what;
+    what = "move beside a dropped job";
+    s = move_set(SHM_DEC_HIT, LongRun, 200);
+    hold_until[Other] = longint'(1) << 60;
+    pbch_fast = 1;
+    bind_quota = 2;
+    commit_set(s);
+    wait_stage(set_job(s, 0), set_job(s, 1), what);
+    bind_quota = 1;
+    wait_waiting(set_job(s, 2), what);
+    wait_engine_empty(Other, what);
+    bind_quota = 0;
+    p = new_pbch(SHM_DEC_HIT, 0, 0);
+    start = cycle;
+    while (!pbch_dispatched.exists(p.id) && cycle - start < CaseWait) @(posedge clk);
+    late = sized_set(1);
+    late.e[0] = 14'(E512);
+    fix_outcome(late, 0, SHM_DEC_HIT);
+    commit_set(late);
+    while (!was_dispatched(late, 0) && cycle - start < CaseWait) @(posedge clk);
+    if (!(pbch_dispatched.exists(p.id) && was_dispatched(late, 0)))
+      error($sformatf("%s: the jobs never waited for a slot", what));
+    moves_before = move_log.size();
+    release_at = cycle + 8;
+    hold_until[Other] = release_at;
+    abort_from[1] = release_at;
+    while (cycle < release_at + 4) @(posedge clk);
+    if (move_log.size() != moves_before)
+      error($sformatf("%s: the job moved while a dispatched job waited", what));
+    bind_quota = -1;
+    finish_abort(1);
+    end_case(what);
+  endtask
+
+  // With one engine a loaded job waits beside a long decode and never moves.
+  task automatic wait_beside_case();
+    set_c s;
+    s = move_set(SHM_DEC_HIT, LongRun, 200);
+    commit_set(s);
+    end_case("wait beside a decode");
+    if (!started_on.exists(set_job(s, 2)) || started_on[set_job(s, 2)] != 0)
+      error("wait beside a decode: job 2 not decoded on engine 0");
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -2628,6 +3477,11 @@ module tb_search;
     pbch_pool_case(2'd1, 2'd2);
     pbch_pool_case(2'd2, 2'd1);
     pbch_pool_case(2'd1, 2'd1);
+    full_window_case();
+    for (int gap = 1; gap <= 5; gap++) begin
+      two_error_case(1, gap);
+      two_error_case(0, gap);
+    end
     pool_abort_case();
     rrec_loose = 1;
     $display("  pool scenarios done at cycle %0d", cycle);
@@ -2650,6 +3504,23 @@ module tb_search;
 
     // back-to-back dispatch, last so that the random traffic above is unchanged
     burst_case();
+
+    // a job waiting beside a decode and the idle engine
+    moves_in_traffic = move_log.size();
+    if (NE > 1) begin
+      move_case(SHM_DEC_HIT);
+      move_case(SHM_DEC_LLR_ERR);
+      move_after_error_case();
+      move_abort_case(0, 0);
+      move_abort_case(0, 1);
+      move_abort_case(1, 0);
+      move_at_end_case(0);
+      move_at_end_case(1);
+      move_behind_result_case();
+      move_beside_dropped_case();
+    end else begin
+      wait_beside_case();
+    end
 
     if (overlap == 0) error("no set was accepted while another was open");
     foreach (status_count[st]) $display("  status 0x%02h: %0d sets", st, status_count[st]);
@@ -2695,10 +3566,24 @@ module tb_search;
         "  contested with a pool of two or more: PBCH higher %0d, search higher %0d, equal %0d",
         prio_with_pool[0], prio_with_pool[1], prio_with_pool[2]);
     $display("  aborted results: %0d marked, %0d taken", aborted_held, aborted_taken);
+    $display("  %0d jobs started, %0d moves (%0d in random traffic), %0d moves held back a cycle",
+             starts, move_log.size(), moves_in_traffic, moves_deferred);
+    $display("  %0d directed move cases, at most %0d buffers held, %0d full pools",
+             move_cases, held_max, full_pools);
+    begin
+      string gaps;
+      gaps = "";
+      foreach (two_error_gaps[i]) gaps = {gaps, $sformatf(" %0d", two_error_gaps[i])};
+      $display("  two LLR errors of a set taken apart by%s cycles", gaps);
+    end
     $display("  pool abort: %0d dropped prefetches, %0d PBCH dispatches, %0d aborted results",
              pool_abort_tags, pool_abort_pbch, pool_abort_aborted);
     if (unbound_max != CFG.llr_buffers) error("the unbound prefetches never reached the buffers");
-    if (pool_peak < 8 || out_of_order == 0) error("the pool never filled or kept expansion order");
+    if (pool_peak < CFG.reorder_depth || out_of_order == 0)
+      error("the pool never filled or kept expansion order");
+    if (full_pools < 4) error("a full window of jobs never waited in the pool");
+    if (NE > 1 && (move_log.size() == 0 || held_max == 0))
+      error("no job moved or no buffer was held");
     if (flushes == 0) error("no job was flushed after an LLR error");
     if (prio_with_pool[0] == 0 || prio_with_pool[1] == 0 || prio_with_pool[2] == 0)
       error("ring priority beside a pool not seen in every order");

@@ -716,70 +716,59 @@ of that build, and only the generated C++ files whose text the fault changes
 are compiled again.
 
 A survivor needs a new test that kills it or a proof that it is equivalent
-to the design. At most two rows are waived, and each is listed in
-dv/mutants/waived.txt with its reason. dv/mutants/prove.sh proves every
-waived row in the same run of ``make mutants``. It reads the row's module with
-eqy once from the tree and once from a copy with the fault applied, takes
-both to the state that one reset cycle leaves, and adds the row's own eqy
-settings from dv/mutants/proofs/. A proof that fails, is undecided, runs past
-``MUTANT_PROOF_TIMEOUT`` (1,200 s) or cannot run fails the target, and so
-does a third waiver.
+to the design, so each row ends killed, proved equivalent or waived. A row with
+proof settings in dv/mutants/proofs/ (``<id>.eqy`` or ``<id>.sby``) is proved
+by dv/mutants/prove.sh in the same run of ``make mutants``, and counts as
+proved equivalent when its test does not kill it and its proof passes. Each
+proof reads the RTL once as it is and once with the fault applied. An eqy
+proof takes both to the state that one reset cycle leaves. A SymbiYosys proof
+runs a miter (``<id>.sv``) of the original module and the mutated one, renamed
+with the suffix ``_mutant``, under the same free inputs. Reset is assumed in the
+first cycle, registers without a reset power up alike, and the outputs and a
+register invariant are asserted equal by k-induction. A row that is neither
+killed nor proved may be waived in dv/mutants/waived.txt with its reason, for
+at most two rows. A proof that fails, is undecided, runs past
+``MUTANT_PROOF_TIMEOUT`` (1,200 s) or cannot run fails the target. So do a
+third waiver, a waiver without a reason, a waiver of a row with a proof, and a
+killed row whose proof passes or that is still waived.
 
-The two waived rows and their proofs are listed in the table below. Neither
-module has a parameter that the build selects, so each proof holds for both
-builds.
+The proved rows are listed in the table below.
 
-====== ================= ================================ ============================================
-Row    Module            Fault                            Proof
-====== ================= ================================ ============================================
-m024   shm_rrec_fill     Reset value of s1_last_q is 1    Sequential, s1_last_q and s1_valid_q kept
-                                                          out of the matched points, induction to
-                                                          depth 4
-m034   shm_enc_out_pack  count_q + 128 for count_q - 128  Combinational, the 8-bit count wraps
-====== ================= ================================ ============================================
+====== =================== ================================ ============================================
+Row    Module              Fault                            Proof
+====== =================== ================================ ============================================
+m024   shm_rrec_fill       Reset value of s1_last_q is 1    eqy, s1_last_q and s1_valid_q unmatched,
+                                                            induction to depth 4
+m034   shm_enc_out_pack    count_q + 128 for count_q - 128  eqy, the 8-bit count wraps
+m036   shm_search_dispatch Default drop slot is 1           eqy over the dispatch and the window joined
+                                                            by the unhold port, the drop search and the
+                                                            unhold port unmatched, large build
+m043   shm_search_pool     Reset of stop_tag_q[1] written   Miter, the tag of set 1 compared only while
+                           to index 2                       its stop flag is set, and the stop flag rule
+                                                            checked on shm_search in both builds
+m051   shm_regs_ring       slot_sent_q kept through reset   Miter, the sent flags compared only on busy
+                                                            slots, all four rings
+m053   shm_dma_split       seg_m1 taken from beat_q[4:0]    eqy, the 4-bit seg_m1 depends only on the low
+                                                            4 bits of beat_q
+====== =================== ================================ ============================================
+
+The line of m043 writes index 2 of a two-entry array. The simulator and the
+synthesis drop the write with a warning, and the proof reads the same design
+with slang's index check as a warning, so stop_tag_q[1] keeps its value
+through reset in all three. The reset branch of m051 assigns the register its
+own value, which the proof maps to an enable (dv/mutants/proofs/aload_hold.v)
+before its registers are made synchronous.
 
 Row m029 (reset value of the stage-2 valid of the threshold scan) shows at no
 port of the construction unit, because the unit reads the scan only after a
 start. The construction testbench checks in the hierarchy that every stage of
 the scan stays empty from reset to its first start, and this check kills it.
 
-Row m036 (default slot of the abort drop search in shm_search_dispatch)
-survives. It changes ``unhold_tag_o`` only while ``unhold_valid_o`` is low,
-and the reorder window reads the tag only together with the valid, so no test
-can kill it. dv/mutants/proofs/m036.eqy holds eqy settings for a proof over
-the whole search unit with the tag and the drop slot left out of the matched
-points, which has not passed: eqy still finds unequal partitions in the
-dispatch's busy and killed flags, not yet examined. Two rows are already
-waived, so m036 is not, and ``make mutants`` fails on it.
-
 Row m044 (the pool's pick keeps only the entry being taken) adds one idle
 cycle after every dispatch from the pool and changes no record. The search
 testbench holds rate recovery until the pool holds eight jobs, then keeps it
-ready and checks that the first B prefetches (5 in the large build, 3 in the
-small build) are taken on B consecutive cycles. This check kills the row, under
-which the 5 prefetches take 9 cycles.
-
-Rows m043, m051 and m053 survive as well, and each is equivalent to the design.
-Both waivers are taken, so each is listed in dv/known_failing.txt with its
-reason, as m036 is. The reasons are summarized in the table below.
-
-====== ================= ================================ ============================================
-Row    Module            Fault                            Reason it cannot be seen
-====== ================= ================================ ============================================
-m043   shm_search_pool   Reset of stop_tag_q[1] written   The tag is read only while the set's stop
-                         to index 2                       flag in shm_search is set, and the flag
-                                                          rises in the cycle in which the tag loads
-m051   shm_regs_ring     slot_sent_q kept through reset   The flags are read only with slot_busy_q,
-                                                          and the fetch grant that makes a slot busy
-                                                          clears its flag
-m053   shm_dma_split     seg_m1 taken from beat_q[4:0]    The 4-bit seg_m1 depends only on the low 4
-                                                          bits of beat_q, which eqy proves with
-                                                          dv/mutants/proofs/m053.eqy
-====== ================= ================================ ============================================
-
-Verilator builds m043 with a SELRANGE warning, but slang rejects the index out
-of range, so neither the slang lint nor eqy can read the row. eqy cannot
-partition m051, because the reset value of its flop is the flop's own output.
+ready and checks that the first prefetches, one for each LLR buffer, are taken
+on consecutive cycles. This check kills the row.
 
 The results are given in the table below. The 41 rows of the search,
 rate-recovery, engine, register and DMA units were run on this revision in two

@@ -79,7 +79,15 @@ search       Directed and random search sets against a scoreboard written
              job dispatched before and after its neighbours, duplicates
              across the pool, aborts with prefetched unbound and bound jobs
              and an aborted result offered, and PBCH beside a full pool at
-             every priority relation
+             every priority relation, a full window of 32 waiting jobs, two
+             LLR read errors of one set 1 to 5 cycles apart in either order,
+             and in the large build a waiting job moved to the idle engine
+             after a hit and with an LLR error, a move after an earlier job's
+             LLR error, aborts of either ring in and one cycle after a move,
+             a move at the end of the decode beside it, a move beside a held
+             result and beside a dropped queue head, and in the small build
+             a job that waits beside a decode and never moves. The move
+             proof's assertions are bound into the dispatch
 rrec         Independent model of specification section 6.2 in all three
              modes, saturation at E = 8,192, unaligned addresses, DMA errors,
              back-to-back requests for every engine and slot, several reads
@@ -770,26 +778,28 @@ testbench holds rate recovery until the pool holds eight jobs, then keeps it
 ready and checks that the first prefetches, one for each LLR buffer, are taken
 on consecutive cycles. This check kills the row.
 
-The results are given in the table below. The 41 rows of the search,
-rate-recovery, engine, register and DMA units were run on this revision in two
-calls of dv/mutants/run.sh with four runs in parallel, on a machine of 8 cores
-that other jobs kept at a load of 7 to 21. The nine rows of the construction,
-encoder and common units were not run again, because their own RTL and
-testbenches have not changed since the last full run, and their kills are
-taken from that run. The longest chain is the register unit, whose testbench
-took 386 s to 539 s to build and run without a fault. Its row m017 changes a
-generated header and is compiled again in full, in 355 s.
+Thirteen rows (m054 to m066) were drawn on the lines changed by the move of a
+waiting job, the rate-recovery hold, the 32-entry window and pool, VERSION,
+ENG_MOVED and the COAL_COUNT fix, in the dispatch, pool, window, rate-recovery,
+engine and register units, with draw.sh's changed-line mode taken against the
+table's state before those changes. All thirteen are killed, seven of them by
+the design's own assertions or the testbench watchdog. They ran in one call of
+dv/mutants/run.sh with three runs in parallel, in 645 s, and the search rows
+again on the final search testbench. The six proved rows ran in one call with
+two runs in parallel, in 1,929 s, most of it the proof of m036 (513 s) and the
+register testbench without a fault (723 s).
+
+The results are given in the table below.
 
 =============================================== ============ ===================== ================
 Figure                                          Result       Target                Make target
 =============================================== ============ ===================== ================
-Rows in the table                               52           30 or more            ``make mutants``
-Killed                                          46           every row not waived  ``make mutants``
-Waived, proved equivalent by eqy                2            at most 2             ``make mutants``
-Survived (m036, m043, m051, m053)               4            0                     ``make mutants``
-Not judged                                      0            0                     ``make mutants``
-Wall time, 26 rows on moved and new lines       1,100 s      (none)                ``run.sh -j 4``
-Wall time, 15 other rows of the same units      471 s        (none)                ``run.sh -j 4``
+Rows in the table                               65           30 or more            ``make mutants``
+Killed                                          59           every row not proved  ``make mutants``
+                                                             or waived
+Proved equivalent                               6            every survivor        ``make mutants``
+Waived                                          0            at most 2             ``make mutants``
+Survived or not judged                          0            0                     ``make mutants``
 =============================================== ============ ===================== ================
 
 8. Coverage
@@ -801,8 +811,9 @@ harness builds with Verilator's line and user coverage
 (``--coverage-line --coverage-user``) and the bind modules of dv/cover, runs
 the unit testbenches and every top-level and perf test of ``make test`` on them,
 and merges the coverage files with dv/cover/cover_report.py. The bind modules
-connect to internal signals by name, so the RTL is compiled unchanged. Test
-results are judged by ``make test``. A test that fails here is reported, and
+connect to internal signals by name, so the RTL is compiled unchanged. A test
+that fails or crashes here fails ``make coverage`` unless dv/known_failing.txt
+lists it, by the names that ``make test`` uses. A listed test is reported, and
 its coverage file is still required.
 
 8.1 Counting

@@ -80,7 +80,9 @@ search       Directed and random search sets against a scoreboard written
              across the pool, aborts with prefetched unbound and bound jobs
              and an aborted result offered, and PBCH beside a full pool at
              every priority relation, a full window of 32 waiting jobs, two
-             LLR read errors of one set 1 to 5 cycles apart in either order,
+             LLR read errors of one set 1 to 5 cycles apart in either order
+             (which fails on a copy whose pool keeps the newest error as the
+             set's stop point),
              and in the large build a waiting job moved to the idle engine
              after a hit and with an LLR error, a move after an earlier job's
              LLR error, aborts of either ring in and one cycle after a move,

@@ -754,7 +754,8 @@ conditions below hold.
 
 * The other engine decodes nothing, has no job in either slot and holds no
   result that the search unit has not taken.
-* No dispatched job is waiting for a slot.
+* No dispatched job is waiting for a slot or being offered to an engine, and
+  the construction queue has room for a request.
 * The decoding engine's predicted rest of its decode, from N and K, is above
   128 cycles. At N 512 the prediction exceeds the full decode by about 65 to
   80 cycles, and a move costs a reload of up to about 60 cycles.

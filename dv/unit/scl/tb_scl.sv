@@ -575,10 +575,15 @@ module tb_scl;
   end
 
   // Random result backpressure. An aborted result is taken within two
-  // cycles, as the search unit does, also while others are held back.
+  // cycles, as the search unit does, also while others are held back. A
+  // directed case drives ready itself while ready_directed is set.
+  bit ready_directed;
+
   always @(negedge clk) begin
     #1;
-    if (res_valid && res.aborted) begin
+    if (ready_directed) begin
+      aborted_wait = 0;
+    end else if (res_valid && res.aborted) begin
       res_ready    = (aborted_wait >= 2) || ($urandom_range(0, 2) == 0);
       aborted_wait = aborted_wait + 1;
     end else begin
@@ -1169,6 +1174,180 @@ module tb_scl;
   endtask
 
   // ===========================================================================
+  // Abort meeting a result handshake
+  // ===========================================================================
+
+  typedef struct {
+    longint cycle;
+    int     tag;
+    bit     aborted;
+    bit     early_exit;
+    bit     job_done;
+    bit     early_strobe;
+  } taken_t;
+
+  bit                    meet_log;
+  logic [SHM_RING_W-1:0] meet_ring;
+  longint                meet_rise;
+  taken_t                meet_taken[$];
+  int                    meet_cases;
+  int                    meet_aborted;
+  int                    meet_counted;
+  int                    meet_aborted_early;
+  int                    meet_counted_early;
+
+  // handshakes and the abort's first cycle, sampled as the checker samples
+  always @(posedge clk) begin
+    if (rst_ni && meet_log) begin
+      taken_t t;
+      if (abort[meet_ring] && meet_rise < 0) meet_rise = cycle;
+      if (res_valid && res_ready) begin
+        t.cycle        = cycle;
+        t.tag          = int'(res.tag);
+        t.aborted      = res.aborted;
+        t.early_exit   = res.early_exit;
+        t.job_done     = status.job_done;
+        t.early_strobe = status.early_exit;
+        meet_taken.push_back(t);
+      end
+    end
+  end
+
+  // A job of the aborted ring stops early on noise, so that a strobe of
+  // ENG_EARLY would show. A job of the other ring is a decodable frame.
+  task automatic meet_job(input int ring, input bit doomed, input int key);
+    if (ring == SHM_RING_PBCH) begin
+      run_pbch("meet_pbch", $urandom_range(0, SHM_CELL_MAX), 1'b0, 1, doomed ? -3000 : 300, 1'b0,
+               doomed ? 400 : 0);
+    end else begin
+      forced_ring = ring;
+      run_job("meet_search", 20, 200, 1, doomed ? KIND_NOISE : KIND_DCI, doomed ? -500 : 300, 1'b0,
+              doomed ? 40 : 0, 1, 0, 1'b0, key);
+      forced_ring = -1;
+    end
+  endtask
+
+  // One or two results held, then the abort of doomed_ring and a ready
+  // window that opens offset cycles from the abort's first cycle and takes
+  // every held result on consecutive cycles. A result is aborted exactly
+  // when it is of the aborted ring and taken from the abort's first cycle
+  // on, and only a result that is not aborted gives counter strobes.
+  task automatic meet_case(input int offset, input int doomed_ring, input int head_ring, input int second_ring,
+                           input int key);
+    int     tags[$];
+    int     ring_of[int];
+    int     quiet;
+    bit     expected;
+    taken_t t;
+    string  name;
+
+    name = $sformatf("meet offset %0d, abort ring %0d, held rings %0d %0d", offset, doomed_ring, head_ring,
+                     second_ring);
+
+    // results held under ready low
+    @(negedge clk);
+    ready_directed = 1'b1;
+    res_ready      = 1'b0;
+    hold_ready_low = 1'b1;
+    held_done      = 0;
+    meet_job(head_ring, head_ring == doomed_ring, key);
+    tags.push_back(last_tag);
+    ring_of[last_tag] = head_ring;
+    wait_held(1);
+    if (second_ring >= 0) begin
+      meet_job(second_ring, second_ring == doomed_ring, key + 1);
+      tags.push_back(last_tag);
+      ring_of[last_tag] = second_ring;
+      wait_held(2);
+    end
+    if (!res_valid || int'(res.tag) != tags[0] || res.aborted || held_done != tags.size()) begin
+      errors++;
+      $display("  %s: result valid %0d tag %0d aborted %0d with %0d decodes held", name, res_valid, res.tag,
+               res.aborted, held_done);
+    end
+
+    // abort at the next falling edge, ready offset cycles from it
+    meet_taken.delete();
+    meet_ring = SHM_RING_W'(doomed_ring);
+    meet_rise = -1;
+    meet_log  = 1'b1;
+    @(negedge clk);
+    fork
+      abort_ring(doomed_ring, quiet);
+      begin
+        repeat (offset + 1) @(negedge clk);
+        res_ready = 1'b1;
+        repeat (tags.size()) @(negedge clk);
+        res_ready      = 1'b0;
+        ready_directed = 1'b0;
+        hold_ready_low = 1'b0;
+      end
+    join
+    wait_idle();
+    meet_log = 1'b0;
+    meet_cases++;
+    if (quiet > KILL_CYCLES) begin
+      errors++;
+      $display("  %s: ring busy %0d cycles after the abort", name, quiet);
+    end
+
+    // each held result taken once, in order and at its chosen cycle
+    if (meet_rise < 0 || meet_taken.size() != tags.size()) begin
+      errors++;
+      $display("  %s: %0d of %0d held results taken, abort seen %0d", name, meet_taken.size(), tags.size(),
+               meet_rise >= 0);
+    end else begin
+      foreach (tags[i]) begin
+        t        = meet_taken[i];
+        expected = (ring_of[tags[i]] == doomed_ring) && (t.cycle >= meet_rise);
+        if (t.tag != tags[i] || t.cycle != meet_rise + longint'(offset) + longint'(i) || t.aborted != expected
+            || t.job_done != !expected || t.early_strobe != (!expected && t.early_exit)) begin
+          errors++;
+          $display("  %s: result %0d is tag %0d at cycle %0d from the abort, aborted %0d, strobes done %0d early %0d; expected tag %0d at %0d, aborted %0d",
+                   name, i, t.tag, t.cycle - meet_rise, t.aborted, t.job_done, t.early_strobe, tags[i],
+                   offset + i, expected);
+        end
+        meet_aborted       += int'(t.aborted);
+        meet_counted       += int'(t.job_done);
+        meet_aborted_early += int'(t.aborted && t.early_exit);
+        meet_counted_early += int'(t.early_strobe);
+      end
+    end
+  endtask
+
+  // Offsets -1, 0 and +1 for held results of the aborted ring alone, of the
+  // other ring alone and both ways round, with the search and the PBCH ring
+  // each taking the abort.
+  task automatic meet_tests();
+    int rings[2] = '{SHM_RING_SEARCH, SHM_RING_PBCH};
+    int key = 'h0E00;
+
+    meet_cases         = 0;
+    meet_aborted       = 0;
+    meet_counted       = 0;
+    meet_aborted_early = 0;
+    meet_counted_early = 0;
+    foreach (rings[r]) begin
+      int doomed = rings[r];
+      int other  = rings[1 - r];
+      for (int offset = -1; offset <= 1; offset++) begin
+        meet_case(offset, doomed, doomed, -1, key);
+        meet_case(offset, doomed, other, -1, key + 2);
+        meet_case(offset, doomed, doomed, doomed, key + 4);
+        meet_case(offset, doomed, doomed, other, key + 6);
+        meet_case(offset, doomed, other, doomed, key + 8);
+        key += 16;
+      end
+    end
+    $display("Abort meeting a result handshake: %0d cases, %0d results aborted (%0d early exits), %0d counted (%0d early exits)",
+             meet_cases, meet_aborted, meet_aborted_early, meet_counted, meet_counted_early);
+    if (meet_aborted_early == 0 || meet_counted_early == 0) begin
+      errors++;
+      $display("  meet: no early exit among the aborted or the counted results");
+    end
+  endtask
+
+  // ===========================================================================
   // Moves
   // ===========================================================================
 
@@ -1360,6 +1539,8 @@ module tb_scl;
     pbch_jobs        = 0;
     held_done        = 0;
     hold_ready_low   = 1'b0;
+    ready_directed   = 1'b0;
+    meet_log         = 1'b0;
     aborted_taken    = 0;
     aborted_wait     = 0;
     offer_open       = 1'b0;
@@ -1445,6 +1626,7 @@ module tb_scl;
     wait_idle();
 
     abort_tests();
+    meet_tests();
     move_tests();
 
     // LLR fetch error

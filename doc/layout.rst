@@ -18,14 +18,18 @@ layout is synthesized, placed and routed from one flow configuration
 ``make pnr``. Each unit's ``CFG`` parameter is set at synthesis, so a layout
 contains exactly the RTL of that configuration.
 
-Units under 40,000 cells are laid out whole at the size of a shipped build.
-The search unit is laid out whole at 49,000 cells, because the only field that
+Units under 40,000 cells are laid out whole at the size of the large build.
+Rate recovery is laid out whole at the large build's size (120,000 cells with
+its 7 LLR buffers), so that its layout contains the hold of a job's LLR buffer
+until the job starts and the move of a waiting job to the other engine. The
+search unit is laid out whole at 96,000 cells, because the only field that
 shrinks it (``reorder_depth``) also shortens its critical path through the
 reorder window. The encoder is laid out whole at 124,000 cells, because no
 field of ``shm_cfg_t`` reduces it without removing a feature. The engine is
-laid out whole at 154,000 cells as the small build ships it, engine 0 with its
+laid out whole at 155,000 cells as the small build ships it, engine 0 with its
 sort and CRC units, and its two stage memories on 24 register-file macros.
-shm_top was not laid out, because the small build holds about 423,000 cells.
+shm_top was not laid out, because the small build holds about 478,000 cells.
+These counts are those of each layout's own synthesis in ``make pnr``.
 
 The layouts and their configurations are listed in the table below. Fields
 that are not named have the values of the build given.
@@ -36,7 +40,7 @@ Layout      Top          Configuration                                    Laid o
 regs        shm_regs     SHM_CFG_LARGE                                    whole
 dma         shm_dma      SHM_CFG_LARGE                                    whole
 cons        shm_cons     SHM_CFG_LARGE                                    whole
-rrec        shm_rrec     SHM_CFG_SMALL (one engine)                       whole
+rrec        shm_rrec     SHM_CFG_LARGE (two engines, 7 LLR buffers)       whole
 search      shm_search   SHM_CFG_LARGE                                    whole
 enc         shm_enc      SHM_CFG_LARGE                                    whole
 scl         shm_scl      SHM_CFG_SMALL, engine 0, with shm_sort and       whole
@@ -126,13 +130,13 @@ The size and routing results are listed in the table below.
 Layout      Synthesis Cells    Area (um2) Utilization  DRC   Unrouted   Equivalence
             cells
 =========== ========= ======== ========== ============ ===== ========== =============
-regs        17,807    22,396   2,900      45.6%        0     0          proved
+regs        17,987    22,611   2,941      45.3%        0     0          proved
 dma         20,091    29,525   3,632      50.4%        0     0          proved (1)
 cons        22,767    25,762   3,049      42.9%        0     0          proved
-rrec        55,282    63,524   8,575      43.3%        0     0          proved
-search      55,995    74,415   9,870      47.1%        0     0          proved
+rrec        119,577   136,883  18,664     42.9%        0     0          proved
+search      96,307    128,455  16,791     47.5%        0     0          proved
 enc         123,521   150,879  20,258     44.6%        0     0          proved
-scl         154,226   206,042  28,202     46.9%        0     0          proved
+scl         154,688   204,684  28,214     46.8%        0     0          proved
 =========== ========= ======== ========== ============ ===== ========== =============
 
 (1) The strict check of dma gave no answer. Its reference holds unknown
@@ -145,22 +149,24 @@ picoseconds.
 =========== ================ ============== ================ ==============
 Layout      WC setup         WC hold        BC setup         BC hold
 =========== ================ ============== ================ ==============
-regs        707.0 / 0.0      55.7 / 0.0     1,358.8 / 0.0    14.8 / 0.0
+regs        692.9 / 0.0      50.7 / 0.0     1,374.1 / 0.0    15.4 / 0.0
 dma         762.8 / 0.0      52.7 / 0.0     1,120.0 / 0.0    11.3 / 0.0
 cons        1,063.3 / 0.0    46.9 / 0.0     1,353.1 / 0.0    11.1 / 0.0
-rrec        726.6 / 0.0      55.0 / 0.0     1,113.2 / 0.0    14.0 / 0.0
-search      456.0 / 0.0      52.0 / 0.0     959.3 / 0.0      12.4 / 0.0
+rrec        691.6 / 0.0      56.8 / 0.0     1,091.0 / 0.0    14.8 / 0.0
+search      242.2 / 0.0      50.8 / 0.0     883.0 / 0.0      11.7 / 0.0
 enc         593.8 / 0.0      45.1 / 0.0     1,168.9 / 0.0    9.6 / 0.0
-scl         374.1 / 0.0      54.1 / 0.0     1,199.9 / 0.0    13.5 / 0.0
+scl         315.1 / 0.0      53.6 / 0.0     1,206.5 / 0.0    11.7 / 0.0
 =========== ================ ============== ================ ==============
 
 The synthesis cell counts are those of the layout's own synthesis run. The
 difference to the routed count is mostly hold buffers at BC and the taps.
 
-The area and utilization of scl include its 24 macros (2,451 um2). The
-engine layout took about 25 minutes on three cores, equivalence included, on
-a machine shared with other runs. The cons and enc layouts were not run again
-on this revision, because their RTL did not change.
+The area and utilization of scl include its 24 macros (2,451 um2). No
+layout had an antenna violation or an open. The engine layout took about 24
+minutes in ``make pnr`` on two cores (``PNR_CORES=2``), with 1 minute of
+synthesis, 18 minutes of placement and routing and 5 minutes of equivalence,
+on a machine shared with other runs. Rate recovery took 8 minutes of placement
+and routing and 1 minute of equivalence on two cores.
 
 An earlier engine layout at a reduced size (two f/g elements per path, with
 four ``fakeregfile_128x64`` in one row at x of 50, 90, 130 and 170 um) did
@@ -176,9 +182,7 @@ whose pads ended within the pin, and routed clean.
 With ``fakeregfile_32x46`` the shipped size also routes clean when the M5
 tracks lie on the pin centres, and in that layout the router put no via on a
 pin centre. The placement rule of section 2 is kept because it leaves no such
-via possible. In the layout of the table, the router reached 1,126 of the
-3,648 macro pins through a via on the track that the rule sets, and the
-others from outside the macro.
+via possible.
 
 5. Equivalence
 ==============
@@ -197,7 +201,7 @@ like a difference.
 6. Netlist simulation
 =====================
 
-The netlist of the small build at full size (``make synth-b1``, 423,000
+The netlist of the small build at full size (``make synth-b1``, 477,932
 cells with its 24 register-file macros) is tested in two ways by ``make pnr``,
 through the targets ``gate-reset`` and ``gate-harness``. Cell timing is not
 simulated. The register-file macros run on the model in ``dv/gate``, because
@@ -213,6 +217,16 @@ every AXI valid and ready output, every AXI4-Lite ready and valid output and
 the same netlist in place of the RTL. The test decodes one search set of
 four candidates with one hidden DCI and compares every completion and hit
 record with the reference model.
+
+The results of ``make pnr`` on that netlist are listed in the table below.
+
+================ ==========================================================
+Test             Result
+================ ==========================================================
+``gate-reset``   PASS, control outputs known for 64 cycles after reset
+``gate-harness`` PASS, ``e2e_single``, 1 completion and 1 hit record equal to
+                 the model
+================ ==========================================================
 
 The netlist tests cover the small build only. The large build's netlist was
 not simulated.

@@ -13,12 +13,13 @@ PNR_SOURCES := $(wildcard rtl/*/*.sv) $(wildcard rtl/*/*.f) rtl/shm_top.f syn/co
 # Layouts
 # =============================================================================
 
-# Units under 40,000 cells are laid out whole at a build's size, rate recovery
-# at the small build's one engine. The search unit and the encoder are laid
-# out whole too, because the only fields that would shrink them shorten their
-# critical paths or remove a feature. The engine is laid out at the small
-# build's size, engine 0 with its sort and CRC units and its 24 register-file
-# macros.
+# Units under 40,000 cells are laid out whole at the large build's size. Rate
+# recovery is laid out at the large build's size too, with its 7 LLR buffers,
+# so that the layout holds the buffer hold and the move of a waiting job. The
+# search unit and the encoder are laid out whole, because the only fields that
+# would shrink them shorten their critical paths or remove a feature. The
+# engine is laid out at the small build's size, engine 0 with its sort and CRC
+# units and its 24 register-file macros.
 PNR_LAYOUTS ?= regs dma cons rrec search enc scl
 
 PNR_TOP_regs   := shm_regs
@@ -31,7 +32,7 @@ PNR_TOP_cons   := shm_cons
 PNR_CFG_cons   := shm_pkg::SHM_CFG_LARGE
 
 PNR_TOP_rrec   := shm_rrec
-PNR_CFG_rrec   := shm_pkg::SHM_CFG_SMALL
+PNR_CFG_rrec   := shm_pkg::SHM_CFG_LARGE
 
 PNR_TOP_search := shm_search
 PNR_CFG_search := shm_pkg::SHM_CFG_LARGE

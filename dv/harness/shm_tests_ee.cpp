@@ -403,7 +403,8 @@ SHM_TEST(ee_limit_edge, 10000000) {
       const shm::EePoint& point = ee_point(e == 864 ? "p1" : "p3");
       uint16_t             metric = 0, rnti = 0;
       std::vector<uint8_t> llrs;
-      for (int tries = 0; tries < 32 && metric == 0; tries++) {
+      // About one frame in seven qualifies at E 108, so up to 128 frames are tried.
+      for (int tries = 0; tries < 128 && metric == 0; tries++) {
         rnti   = static_cast<uint16_t>(rng.next());
         llrs   = shm::bpsk_awgn_llr(shm::encode_dci(random_bits(rng, kA), rnti, e), point.snr_db, rng.next(),
                                     point.scale);
@@ -411,7 +412,7 @@ SHM_TEST(ee_limit_edge, 10000000) {
       }
       const std::string where = "list code " + std::to_string(list_code) + ", E " + std::to_string(e);
       if (metric == 0) {
-        bench.fail("stimulus for the limit edge", where, "a DCI found with a metric above 1", "none in 32 frames");
+        bench.fail("stimulus for the limit edge", where, "a DCI found with a metric above 1", "none in 128 frames");
         continue;
       }
 

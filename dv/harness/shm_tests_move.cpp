@@ -728,7 +728,12 @@ DeepSet build_deep_set(Bench& bench, Layout& layout, Rng& rng, const DeepPlan& p
   while (expanded < plan.jobs && set.cands.size() < static_cast<size_t>(shm::kCandsMax)) {
     const int      room = plan.jobs - expanded;
     const int      e    = kDeepLevels[rng.below(6)];
-    const DeepKind kind = pick_kind(rng, set.cands.size());
+
+    // A capped plan must overflow. Once the jobs left barely cover the DCIs still
+    // needed for more hits than the cap, each candidate hides a DCI at one size.
+    const int      short_of_hits = plan.hit_cap ? plan.hit_cap + 1 - static_cast<int>(set.hidden.size()) : 0;
+    const bool     forced        = short_of_hits > 0 && room - short_of_hits < 4;
+    const DeepKind kind          = forced ? DeepKind::Dci : pick_kind(rng, set.cands.size());
     uint8_t        mask = static_cast<uint8_t>(1 + rng.below(15));
     if (!(mask & used)) mask |= 0x1;
 
@@ -743,7 +748,7 @@ DeepSet build_deep_set(Bench& bench, Layout& layout, Rng& rng, const DeepPlan& p
           if (mask & used & (1 << s)) sizes.push_back(s);
         size = sizes[rng.below(static_cast<uint32_t>(sizes.size()))];
       }
-      mask = trim_mask(mask, used, size, room);
+      mask = trim_mask(mask, used, size, forced ? 1 : room);
       set.add_dci(size, enabled[rng.below(static_cast<uint32_t>(enabled.size()))], e, 99.0, mask);
     } else {
       if (kind == DeepKind::AllSizes) mask = static_cast<uint8_t>(mask | (0xF & ~used));

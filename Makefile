@@ -70,7 +70,7 @@ $(BUILD_DIR)/lint/slang-b%.ok: FORCE
 
 # The unit testbenches get the same -Wall check. Their waivers sit in the
 # testbench files, each with its reason.
-LINT_TB_UNITS := common cons dma enc encout regs rrec scl sclsmoke search
+LINT_TB_UNITS := common cons dma enc encout regs rrec scl sclsmoke search types
 LINT_TB_STAMPS := $(foreach unit,$(LINT_TB_UNITS),$(foreach build,$(BUILDS),\
                     $(BUILD_DIR)/lint/tb-$(unit)-b$(build).ok))
 

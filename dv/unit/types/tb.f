@@ -1,0 +1,2 @@
+-f rtl/shm_top.f
+dv/unit/types/tb_types.sv

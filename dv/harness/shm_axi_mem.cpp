@@ -10,6 +10,7 @@
 #include <cstring>
 
 #include "Vshm_tb_top.h"
+#include "shm_bench.h"
 
 namespace shm_tb {
 
@@ -157,6 +158,11 @@ void AxiMem::reset() {
   writes_outstanding  = 0;
   aw_held_ = w_held_ = ar_held_ = Held{};
   ar_raised_ = 0;
+  lite_wr_   = LiteWrite{};
+  cpl_base_  = 0;
+  cpl_log_   = 1;
+  cpl_en_    = false;
+  cpl_open_.clear();
 }
 
 std::string AxiMem::state() const {
@@ -271,6 +277,46 @@ void AxiMem::check_ax(uint64_t cycle, const char* channel, uint32_t addr, int le
 }
 
 // =============================================================================
+// Completion ring
+// =============================================================================
+
+// The slave takes one write at a time, with AW and W in either order.
+void AxiMem::snoop_lite(Vshm_tb_top* top) {
+  if (top->lite_aw_valid && top->lite_aw_ready) {
+    lite_wr_.aw   = true;
+    lite_wr_.addr = top->lite_aw_addr;
+  }
+  if (top->lite_w_valid && top->lite_w_ready) {
+    lite_wr_.w    = true;
+    lite_wr_.data = top->lite_w_data;
+    lite_wr_.strb = top->lite_w_strb;
+  }
+  if (!lite_wr_.aw || !lite_wr_.w) return;
+
+  uint32_t mask = 0;
+  for (int byte = 0; byte < 4; byte++)
+    if ((lite_wr_.strb >> byte) & 1) mask |= 0xFFu << (8 * byte);
+  const uint32_t word = lite_wr_.addr & 0xFFCu;
+  if (word == reg::kCplCtrl && (mask & 1)) {
+    cpl_en_ = lite_wr_.data & 1;
+  } else if (word == reg::kCplBase && !cpl_en_) {
+    cpl_base_ = ((cpl_base_ & ~mask) | (lite_wr_.data & mask)) & ~15u;
+  } else if (word == reg::kCplSize && !cpl_en_ && (mask & 0xF)) {
+    cpl_log_ = lite_wr_.data & 15u;
+    if (cpl_log_ == 0) cpl_log_ = 1;
+  }
+  lite_wr_ = LiteWrite{};
+}
+
+bool AxiMem::in_cpl_ring(uint32_t addr, int beats) const {
+  const uint64_t first = addr & ~(kBeatBytes - 1);
+  const uint64_t end   = first + uint64_t(kBeatBytes) * beats;
+  const uint64_t lo    = cpl_base_;
+  const uint64_t hi    = lo + (uint64_t(16) << cpl_log_);
+  return first < hi && end > lo;
+}
+
+// =============================================================================
 // Sample
 // =============================================================================
 
@@ -323,6 +369,8 @@ void AxiMem::sample(Vshm_tb_top* top, uint64_t cycle, bool in_reset) {
     return;
   }
 
+  snoop_lite(top);
+
   // write address
   {
     const uint64_t key[3] = {top->aw_id, top->aw_addr,
@@ -341,6 +389,18 @@ void AxiMem::sample(Vshm_tb_top* top, uint64_t cycle, bool in_reset) {
       if (++writes_outstanding > kMaxOutstanding)
         violation(cycle, "more than eight write bursts outstanding");
       if (writes_outstanding > peak_writes) peak_writes = writes_outstanding;
+
+      // one completion-record write outstanding at a time
+      if (in_cpl_ring(top->aw_addr, top->aw_len + 1)) {
+        cpl_open_.push_back(writes.size() - 1);
+        if (cpl_open_.size() > 1) {
+          const WriteLog& open = writes[cpl_open_.front()];
+          violation(cycle, "completion-record write at " + hex(top->aw_addr) + " (ID " +
+                               std::to_string(top->aw_id) + ") accepted while the one at " +
+                               hex(open.addr) + " from cycle " + std::to_string(open.aw_cycle) +
+                               " has no B");
+        }
+      }
       match_write_beats(cycle);
     }
   }
@@ -368,6 +428,7 @@ void AxiMem::sample(Vshm_tb_top* top, uint64_t cycle, bool in_reset) {
     b_done[b_cur_.id]++;
     writes[b_cur_.log_index].b_cycle = cycle;
     writes_outstanding--;
+    cpl_open_.erase(std::remove(cpl_open_.begin(), cpl_open_.end(), b_cur_.log_index), cpl_open_.end());
     b_valid_ = false;
   }
 

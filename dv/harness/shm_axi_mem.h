@@ -183,6 +183,8 @@ class AxiMem {
   void    check_ax(uint64_t cycle, const char* channel, uint32_t addr, int len, int size,
                    int burst, int lock, int cache, int prot, int qos);
   void    match_write_beats(uint64_t cycle);
+  void    snoop_lite(Vshm_tb_top* top);
+  bool    in_cpl_ring(uint32_t addr, int beats) const;
 
   std::unordered_map<uint32_t, std::vector<uint8_t>> pages_;
   std::vector<ErrorRange> errors_;
@@ -209,6 +211,22 @@ class AxiMem {
   uint64_t ar_raised_       = 0;
   uint64_t ar_closed_from_  = 0;
   uint64_t ar_closed_until_ = 0;
+
+  // Completion ring registers as written over AXI4-Lite. The model follows the
+  // register bus itself, because many tests program the ring without the
+  // software layer.
+  struct LiteWrite {
+    bool     aw   = false;
+    bool     w    = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    uint8_t  strb = 0;
+  };
+  LiteWrite           lite_wr_;
+  uint32_t            cpl_base_ = 0;
+  uint32_t            cpl_log_  = 1;
+  bool                cpl_en_   = false;
+  std::vector<size_t> cpl_open_;   // write log indices
 };
 
 }  // namespace shm_tb

@@ -21,12 +21,17 @@ module shm_cov_regs
     input logic                                   aw_held,
     input logic                                   w_held,
     input logic                                   ctrl_en,
+    input logic            [ 15:0]                coal_count,
+    input logic            [ 15:0]                cpl_counted,
+    input logic                                   cpl_en,
+    input logic                                   cpl_writing,
     input logic                                   cpl_event,
     input logic                                   err_event,
     input logic                                   abort_event,
     input logic            [SHM_RINGS-1:0]        desc_err,
     input logic                                   cpl_err,
     input logic            [SHM_RINGS-1:0]        aborting,
+    input logic            [SHM_RINGS-1:0]        abort_done,
     input logic            [SHM_RINGS-1:0]        fetch_valid,
     input logic            [SHM_RINGS-1:0]        top_req,
     input logic            [SHM_RINGS-1:0]        arb_req,
@@ -57,10 +62,14 @@ module shm_cov_regs
     return 1'b0;
   endfunction
 
-  logic prod_write;
-  logic counter_step;
+  logic        counter_step;
+  logic [15:0] coal_written;
+  logic [15:0] coal_limit;
 
-  assign prod_write = wr_en && ring_write(wr_byte, 5'h08, '1);
+  assign coal_written = {
+    wr_strb[1] ? wr_data[15:8] : coal_count[15:8], wr_strb[0] ? wr_data[7:0] : coal_count[7:0]
+  };
+  assign coal_limit   = (coal_written == 16'd0) ? 16'd1 : coal_written;
 
   always_comb begin
     counter_step = 1'b0;
@@ -94,6 +103,10 @@ module shm_cov_regs
       wr_en && wr_byte == 12'h020 && wr_strb[0]
       && ((wr_data[0] && cpl_err) || |(wr_data[7:4] & desc_err)));
 
+  abort_done_clear_meets_set :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      wr_en && wr_strb[0] && wr_data[2] && ring_write(wr_byte, 5'h14, abort_done));
+
   ring_restart_meets_error :
   cover property (@(posedge clk) disable iff (!rst_ni)
       wr_en && wr_strb[0] && wr_data[0] && ring_write(wr_byte, 5'h14, desc_err));
@@ -105,6 +118,12 @@ module shm_cov_regs
   cpl_cons_meets_full :
   cover property (@(posedge clk) disable iff (!rst_ni)
       wr_en && wr_byte == 12'h20C && cpl_full && head_valid != '0);
+
+  // no commit in the same cycle, so that the write alone sets CPL
+  coal_count_lowered_to_count :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      wr_en && wr_byte == 12'h018 && !cpl_event && cpl_counted != 16'd0
+      && coal_limit <= cpl_counted);
 
   read_meets_write :
   cover property (@(posedge clk) disable iff (!rst_ni) wr_en && rd_en && wr_addr == rd_addr);
@@ -128,6 +147,10 @@ module shm_cov_regs
   ring_en_clear_meets_read :
   cover property (@(posedge clk) disable iff (!rst_ni)
       wr_en && wr_strb[0] && !wr_data[0] && ring_write(wr_byte, 5'h10, reads_out));
+
+  cpl_en_clear_meets_write :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      wr_en && wr_byte == 12'h210 && wr_strb[0] && !wr_data[0] && cpl_en && cpl_writing);
 
   abort_meets_aborting :
   cover property (@(posedge clk) disable iff (!rst_ni)
@@ -222,12 +245,17 @@ bind shm_regs shm_cov_regs #(
     .aw_held    (u_lite.aw_held_q),
     .w_held     (u_lite.w_held_q),
     .ctrl_en    (u_csr.ctrl_en_q),
+    .coal_count (u_csr.coal_count_q),
+    .cpl_counted(u_csr.coal_pending_q),
+    .cpl_en     (u_csr.cpl_en_q),
+    .cpl_writing(!cplw_idle),
     .cpl_event  (u_csr.cpl_event),
     .err_event  (u_csr.err_event),
     .abort_event(u_csr.abort_event),
     .desc_err   (desc_err),
     .cpl_err    (cpl_err),
     .aborting   (aborting),
+    .abort_done (abort_done),
     .fetch_valid(fetch_valid),
     .top_req    (u_fetch.top_req),
     .arb_req    (u_fetch.arb_req),

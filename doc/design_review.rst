@@ -191,14 +191,15 @@ be wrong or a target missed, and Minor otherwise.
      - The DMA has no abort input. It issues and completes every burst of a
        client request it has accepted, and units stop offering new requests.
        Such a record may hold any value (specification section 5.7).
-     - ``abort_random``, ``search`` and ``encout`` testbenches
+     - ``abort_random``, ``search`` testbench, ``encout`` testbench (abort
+       with the last write awaiting its response)
    * - 19
      - A descriptor read is issued, ABORT is written, then the read returns
        without error. One rule gave COOKIE_VALID 1 and another 0.
      - Minor
      - A descriptor read that completes after the ABORT write gives
        COOKIE_VALID 0 (specification section 5.7).
-     - ``regs`` testbench
+     - ``regs`` testbench (abort with reads in flight), ``abort_corners``
    * - 20
      - Four decode constructions are queued when a search set starts on four
        free slots, so an encode construction could wait for all of them,
@@ -221,8 +222,8 @@ be wrong or a target missed, and Minor otherwise.
        (specification section 6.6), so the engine keeps its single limit, and
        each point's prescribed limit is searched over every list size and
        DCI sizes of 12 to 140 bits.
-     - ``make accuracy`` (settings search), model test of clean DCIs with one
-       wrong LLR, ``ee_search_p2``, ``ee_search_p3``
+     - ``make accuracy`` (settings search), model check ``one wrong LLR kept
+       at limit 34`` of ``model-test``, ``ee_search_p2``, ``ee_search_p3``
    * - 22
      - The noise-only decode-time target was not judged at any stated point or
        by any test on the engine, and the specification's own estimate misses
@@ -238,7 +239,7 @@ be wrong or a target missed, and Minor otherwise.
      - Minor
      - EARLY_EXIT is set and ENG_EARLY counts the job also at the last
        information bit (section 6.6).
-     - ``scl`` testbench, ``ee_counters``
+     - ``scl`` testbench (noise-only PBCH blocks at list 8), ``ee_counters``
    * - 24
      - ENG_JOBS and ENG_EARLY could not be predicted after an LLR read error
        in a set, or for a finished early-exit result held when an abort of
@@ -247,7 +248,9 @@ be wrong or a target missed, and Minor otherwise.
      - Section 6.6 states when each counter increments, that a result held in
        the first cycle of an abort is counted in neither, and which sums are
        free because they depend on engine and bus timing.
-     - ``ee_counters``, ``abort_llr_error``
+     - ``ee_counters``, ``llr_error_order`` and ``move_llr_error`` (bounds
+       after an LLR error), ``scl`` testbench (no counter strobe for a taken
+       aborted result)
    * - 25
      - K is at least 36, so N 32 cannot be decoded from the ports, yet the
        specification gave decode N as 32 to 512.
@@ -301,8 +304,11 @@ be wrong or a target missed, and Minor otherwise.
      - The aborted bit follows the ring's abort from its first cycle, a
        taken aborted result is never counted, and the stream assertion lets
        only that bit rise while a result waits.
-     - ``scl`` testbench (abort in the cycle of a result handshake and one
-       cycle before), ``ee_counters``
+     - ``scl`` testbench, which checks in every cycle that an offered result
+       changes only by its aborted bit and that a taken aborted result gives
+       no counter strobe, and whose meeting cases place the abort of the
+       search or the PBCH ring one cycle before, in and one cycle after the
+       handshake of one or two held results of either ring
    * - 31
      - PBCH jobs kept out of a full reorder window by search expansion.
      - Major
@@ -338,8 +344,8 @@ be wrong or a target missed, and Minor otherwise.
      - Major
      - None needed in the design, because the window keeps a payload for each
        of its entries (16 then, 32 now). Section 5.6 now says so.
-     - ``search`` testbench (out-of-order dispatch with hits),
-       ``dispatch_order``
+     - ``search`` testbench (mixed N with the pool full, dispatched out of
+       order with hits), ``dispatch_order``
    * - 35
      - The feed budget left out queueing at the shared construction unit and
        the limit of eight read bursts, which allows four reads at E 432.
@@ -354,7 +360,8 @@ be wrong or a target missed, and Minor otherwise.
      - Minor
      - See the fix of the descriptor fetch path in the DMA and the register
        block (section 5.7).
-     - ``desc_read_after_write``, ``enable_clear``, ``regs`` testbench
+     - ``desc_read_after_write``, ``enable_clear``, ``regs`` testbench (stop
+       in each cycle of a descriptor fetch)
    * - 37
      - The pool of 32 jobs was one array of 5,824 bits, above the limit of
        4,096 bits for an array that the synthesis keeps in flops, so
@@ -382,7 +389,8 @@ be wrong or a target missed, and Minor otherwise.
        5.6 gives the outcome of that meeting.
      - ``search`` testbench (move at the end of a decode), ``scl`` testbench
        (move in the cycle of the decode's end), ``perf_busy``,
-       ``idle_beside_waiting_job`` assertion
+       ``idle_beside_waiting_job`` assertion (dv/tb/shm_tb_top.sv, every
+       top-level test of the large build)
    * - 40
      - A job dispatched just after a move goes to the engine that took the
        moved job, because an engine that has not started its job reports no
@@ -439,7 +447,8 @@ For S35 the specification now states what the block does.
      - The fields of the bus structs and the rule for a type that overrides
        one were not given.
      - Section 2.1 lists the default fields and the override rule.
-     - None for overrides. Every top-level test uses the default types
+     - ``types`` testbench (shm_top with reordered AXI4 and AXI4-Lite
+       types carrying region and user fields)
    * - S3
      - Bursts were said to interleave on every channel, W included, against W
        in AW order.
@@ -490,13 +499,13 @@ For S35 the specification now states what the block does.
    * - S13
      - ENG_BUSY could not be predicted and was not declared free.
      - Section 6.6 gives its rules and leaves its value and split free.
-     - ``move_tail``, ``move_abort``, ``move_llr_error``, ``window_deep``
-       (bounds)
+     - ``move_tail``, ``window_deep`` (bounds)
    * - S14
      - A write-one-to-clear of ABORT_DONE in the cycle of its set had no
        outcome.
      - Section 3.2: the bit stays set.
-     - ``regs`` testbench (ABORT_DONE cleared as it is set)
+     - ``regs`` testbench (ABORT_DONE cleared as the abort sets it), cover
+       point ``abort_done_clear_meets_set``
    * - S15
      - A restart or an ABORT in the cycle in which ABORTING clears had no
        outcome.
@@ -509,7 +518,8 @@ For S35 the specification now states what the block does.
    * - S17
      - CPL_CTRL.EN cleared with a record write outstanding had no outcome.
      - Section 3.2: the write completes and counts.
-     - ``regs`` testbench (CPL_CTRL.EN cleared during a record write)
+     - ``regs`` testbench (completion ring disabled during a record write),
+       cover point ``cpl_en_clear_meets_write``
    * - S18
      - Word 3 of the PBCH descriptor was described by the search-set layout.
      - Section 4.1 marks bits 7:0 reserved.
@@ -527,7 +537,8 @@ For S35 the specification now states what the block does.
      - The tracker's size and what open means for the PBCH limit were not
        given.
      - Sections 5.1 and 5.6.
-     - formal-ring, ``regs`` testbench (prefetch)
+     - formal-ring:job and formal-ring:maint, ``regs`` testbench
+       (prefetch)
    * - S22
      - Round robin among rings of equal priority had no start or bound.
      - Section 5.1: the order is free within a stated bound.
@@ -539,7 +550,9 @@ For S35 the specification now states what the block does.
    * - S24
      - The number of completion writes outstanding was not given.
      - Section 5.2: one at a time.
-     - ``ring_wrap_full``
+     - The harness memory model in every top-level test, which fails a
+       test when a write into the completion ring is accepted before the
+       previous one's B, ``ring_wrap_full``
    * - S25
      - The irq_o equation could be read as an OR of all bits.
      - Section 5.3.
@@ -548,7 +561,8 @@ For S35 the specification now states what the block does.
      - COAL_COUNT lowered below the completions counted never fired without a
        new completion.
      - Section 5.3, and the register block fires the count at once.
-     - ``regs`` testbench (COAL_COUNT and COAL_TIMER lowered)
+     - ``regs`` testbench (COAL_COUNT and COAL_TIMER lowered), cover point
+       ``coal_count_lowered_to_count``
    * - S27
      - A count or timer reached while CPL is set had no outcome.
      - Section 5.3: both restart each time.

@@ -40,14 +40,21 @@ dma          AXI4 slave model with random stalls on all five channels, random
              by address range, unaligned requests across 4 KB, all clients at
              once, W ahead of AW, protocol checks from the slave side,
              cancels on every read client and the descriptor AR raised in
-             the cycle after its issue
+             the cycle after its issue, requests of 1 to 65,535 bytes at
+             four offsets, one 8 KB read and one 4 KB write at full bus rate
+             within 552 cycles, and reset in mid-traffic with one request
+             per client waiting through it
 regs         Reset values, read/write, strobes, W1C, the same-cycle meetings
              of specification section 3.2, AW/W skew, access in the first
              cycle after reset with the ready flops, priority, prefetch, ring
              order, completion ring wrap, phase and full, descriptor and
              completion errors, FENCE with an unfetched descriptor,
              coalescing, PBCH and UCI descriptor checks at every boundary,
-             both result ports in one cycle, every abort meeting of
+             both result ports in one cycle, second results for jobs already
+             done dropped, RING_CTRL.EN cleared with a fetch in flight,
+             results sent after an abort took effect dropped, an abort
+             waiting on a disabled or full completion ring, every abort
+             meeting of
              specification section 5.7 with exactly-once ring-order records,
              an abort or enable clear placed in every cycle of a descriptor
              fetch's path (request raised, held at the DMA port, waiting in
@@ -82,7 +89,8 @@ search       Directed and random search sets against a scoreboard written
              every priority relation, a full window of 32 waiting jobs, two
              LLR read errors of one set 1 to 5 cycles apart in either order
              (which fails on a copy whose pool keeps the newest error as the
-             set's stop point),
+             set's stop point), the prefetches that fill every LLR buffer
+             after a held pool taken on consecutive cycles,
              and in the large build a waiting job moved to the idle engine
              after a hit and with an LLR error, a move after an earlier job's
              LLR error, aborts of either ring in and one cycle after a move,
@@ -106,28 +114,42 @@ rrec         Independent model of specification section 6.2 in all three
              that meet a held buffer or come one and two cycles after a move,
              reset with two buffers held, the sustained rate over the feed's
              buffers (five large, three small), and in the small build no
-             buffer held and no move
+             buffer held and no move. Also the cycles per job of each shape
+             from an empty unit, and reset during a fill with a request
+             waiting through it
 cons         Every A of 1 to 140 over E from K to 8,192 against the model's
              construction, construction cycles per N, encode constructions
              with parity-check positions (K 18 to 1,023, N up to 1,024, both
              n_PC^wm values) against a reference written from 38.212, decode
-             requests arriving beside an encode
+             requests arriving beside a waiting and a running encode, K 164
+             with E 100 ending with every free position carrying information,
+             busy from the cycle after the request to the last row, and the
+             threshold scan empty from reset to its first start
 scl          Random jobs of every list size and N against the model's
              fixed-point decoder, every sort's survivors against the model's
              trace and every list-1 decision against the SC function, and the
-             corner cases: all-maximum LLRs, two RNTIs disagreeing on a CRC
-             bit, all paths failed, the list-2 wrong-signed CRC-bit frame,
-             noise-only K = 56 at list 8 without a limit, N and list size
+             corner cases: the cycle target at N 512, K 164 and list 8 with
+             EE_DIS set, all-maximum LLRs, two and four enabled RNTIs
+             disagreeing on a CRC bit, all paths failed, the list-2
+             wrong-signed CRC-bit frame, frames that ranking failed
+             candidates last would decode differently, noise-only K = 56 at
+             list 8 without a limit, short DCIs at N 64, N and list size
              changing between slots, LLR error, PBCH blocks from py3gpp,
-             results held back while the next job runs, kills while
-             decoding (at nine points), while filling and with a result held,
-             held results of an aborted ring offered until taken with the
-             aborted flag and left out of the counters,
-             and an early-exit sweep over N 64 to 512, every list size and
-             limits 0, 40, 600 and 65,535, each frame decoded with EE_DIS set
-             and clear: every sort's smallest metric, all-failed flag and
- decision to stop against the model, the stop point, and the
-             same hit, RNTI, payload and metric either way. Moves: a loaded
+             random and noise-only PBCH blocks, results held back while the
+             next job runs, kills while decoding (at nine points), while
+             filling and with a result held, held results of an aborted ring
+             offered until taken with the aborted flag and left out of the
+             counters, one abort meeting a held result, a loading slot and a
+             decode of the other ring, 30 cases placing the abort of either
+             ring one cycle before, in and one cycle after the handshake of
+             one or two held results of either ring (aborted bit, ENG_JOBS
+             and ENG_EARLY strobes and the handshake cycle), and an
+             early-exit sweep over N 64 to
+             512, every list size and limits 0, 40, 600 and 65,535, each
+             frame decoded with EE_DIS set and clear: every sort's smallest
+             metric, all-failed flag and decision to stop against the model,
+             the stop point, and the same hit, RNTI, payload and metric
+             either way. Moves: a loaded
              job beside a long decode moved at once and after 1 to 40
              cycles (slot free in the next cycle, the moved pulse a cycle
              later, never started and no result), a move of a job whose LLR
@@ -137,17 +159,31 @@ scl          Random jobs of every list size and N against the model's
              and wait_slot checked against the slots in every cycle, a taken
              pulse for every start and LLR-error return, and one waiting job
              in eight moved at random
-sclsmoke     Noiseless round trips at every list size and N, padding, LLR
-             error, noise-only misses, reset in mid-decode, cycle count
+sclsmoke     Noiseless round trips at every list size and N, all-maximum
+             LLRs, padding, two slots back to back with different N and list
+             size, LLR error, noise-only misses, reset in mid-decode, cycle
+             count
 enc          shm_enc with the real shm_cons against a bit-serial reference
              of 38.212 in the testbench: every A of 12 to 25, the
              segmentation and CRC boundaries, K near E on both sides of the
              puncturing and shortening switch, A = 100 with E = 8,128,
              A = 1,706 with E = 8,192, random A and E, unaligned addresses,
-             read and write errors, aborts
+             read and write errors, aborts, with decode constructions running
+             beside, and the cycles per job alone and back to back
 encout       Rate matching, the coded-bit interleaver and packing against a
              bit-serial reference, one- and two-block jobs, odd and even E,
-             E_r = 8,128 and 8,192, write errors and aborts
+             E_r = 8,128 and 8,192, write errors, aborts at random points,
+             with the last write awaiting its response, with a completion on
+             offer and with nothing to remove, and the cycles per block
+             without stalls
+types        shm_top with the AXI4 and AXI4-Lite types overridden by structs
+             whose fields are reordered and which add region and user
+             fields, driven by a memory model with random ready, valid and
+             non-zero response user fields and a Lite driver with random
+             prot: the further request fields at 0 and the AXI4 attributes
+             of specification section 2.2 in every cycle of a valid, VERSION
+             and ID, and a NOP, FENCE, NOP sequence on the maintenance ring
+             with its three completion records, RING_CONS and the interrupt
 ============ =================================================================
 
 Same-cycle meetings that cannot be seen at the ports (a counter read against
@@ -159,6 +195,9 @@ cover points.
 register tables of the specification, and ``model-test``, which checks the
 model against py3gpp and against Arikan's recursion (section 4).
 
+``make sim-test`` runs outside CI. It runs every unit testbench on both builds
+once more in the four-state event-driven simulator, under the same PASS rule.
+
 3. Top-level tests
 ==================
 
@@ -166,8 +205,12 @@ The top-level tests run shm_top through the C++ harness: an AXI4 memory model
 with random stalls, random latency, out-of-order return and error injection, an
 AXI4-Lite driver with AW/W skew, a demodulator model writing 6-bit LLRs from
 seeded BPSK/AWGN and erasure generators, and a modulator model for coded bits.
-Every completion record and hit record is compared with the model. The tests
-are listed in the table below.
+Every completion record and hit record is compared with the model. The memory
+model also follows the completion ring's registers on the Lite port and fails a
+test when a write into the ring is accepted before the previous one's B
+(specification section 5.2). The tests
+are listed in the table below. ``make test`` runs all of them on both builds
+with seed 1, and ``make perf`` runs the perf tests alone.
 
 ===================== ==========================================================
 Test                  Contents
@@ -270,7 +313,8 @@ ee_dis_invariance     One set and four PBCH blocks per point, run with early
 ee_limit_edge         Single-candidate sets at every list size and N = 128 to
                       512 with the limit at the found path's final metric (a
                       hit) and one below it (no hit), with early exit and with
-                      EE_DIS
+                      EE_DIS, the frame chosen in the model from up to 128
+                      noisy frames
 cover_abort_stages    Aborts of rings 1, 0 and 2 swept over the life of PBCH,
                       search and UCI jobs on a bus without stalls, cycle by
                       cycle ahead of the result write and through UCI fetch,
@@ -300,8 +344,11 @@ move_llr_error        An LLR read error on a long hit that waits behind a long
 window_deep           Sets of 17 to 48 expanded jobs with duplicates, sizes
                       equal in A, an unused size in masks, E of 0, 20, 50 and
                       above 8,192, shorter re-reads, LLR data held back, PBCH
-                      jobs beside and an overflow: records against the model,
-                      ENG_JOBS and ENG_EARLY exact
+                      jobs beside and a set hiding at least five DCIs for a
+                      hit buffer of four (OVERFLOW): records against the model,
+                      ENG_JOBS and ENG_EARLY exact, ENG_BUSY within its bounds,
+                      ENG_MOVED at most the jobs finished plus one per engine
+                      (0 in the small build)
 perf_cycles           Cycles per candidate, N = 512, K = 164, list 8
 perf_busy             Engine busy fraction over 48 mixed candidates, hidden
                       DCIs and noise at p3 with its limit, every DCI found,
@@ -315,6 +362,14 @@ perf_noise_p2         The same at p2 (N = 512)
 perf_noise_p3         The same over the p3 mix (N = 128, 256 and 512)
 perf_uci              UCI cycles from doorbell to completion
 ===================== ==========================================================
+
+The harness wrapper dv/tb/shm_tb_top.sv holds one assertion,
+``idle_beside_waiting_job``, which is active in every top-level test of the
+large build. An engine that is idle with both slots free while the other engine
+has a movable job, and no dispatched job waits, must not stay so for more than
+136 cycles, which is the move limit of 128 cycles plus the status and job
+registers. The wrapper also reports each engine's idle cause in every cycle,
+which the busy tests split.
 
 In every abort test the memory model logs each AR with its cycle, ID, address
 and length, and the cycle and response of each R beat. From this log the test
@@ -360,23 +415,67 @@ and reason, so that it still runs and is reported.
 4. Model checks
 ===============
 
-``model-test`` checks the project's encoder against py3gpp on every
-aggregation level 8 and 16 vector, the floating-point list-1 min-sum decoder
-against py3gpp's decoder on 200 noisy frames, the fixed-point list-1 decisions
-against the SC recursion, noiseless round trips at every list size, that early
-exit never changes a result and stops where a replay of the single-limit rule
-on the full decode's sorts stops (limits 0, 1 and 65,535 among them), and the
-erasure-channel bound. It checks the UCI
-encoder model against py3gpp's CRC6 and CRC11, polar transform at N = 1,024
-and repetition bit selection, and the stages py3gpp lacks (puncturing,
-shortening, parity-check bits, segmentation, the coded-bit interleaver) against
-the 38.212 text only. It checks the PBCH model against py3gpp's BCH encoder and
-decoder, and the abort record rules on constructed cases. ``make accuracy``
-(outside CI) finds point p1, searches the prescribed limit of each point over
-DCI sizes and list sizes, and compares the fixed-point list-8 decoder, with
-early exit off and at each setting, against the floating-point list-8 decoder
-at N = 512 for K = 64 and K = 164. ``make ee-study`` (outside CI) compares
-early-exit rules on noise-only candidates and reports figures only.
+``model-test`` first compares the committed tables of dv/model with a fresh
+dump from py3gpp (``model-tables``), then runs the model checks listed in the
+table below. Each check prints its name with ``ok`` or ``FAIL``, and any FAIL
+fails the target. The UCI stages that py3gpp lacks (puncturing, shortening,
+parity-check bits, segmentation, the coded-bit interleaver) are checked against
+the 38.212 text only.
+
+================================== ==========================================================
+Check                              Contents
+================================== ==========================================================
+encoder vs py3gpp                  The project's encoder on every aggregation level 8 and 16
+                                   vector
+float SC vs py3gpp                 The floating-point list-1 min-sum decoder against py3gpp's
+                                   decoder on 200 noisy frames
+list-1 vs SC recursion, fixed      Fixed-point list-1 decisions against the exact fixed-point
+                                   SC recursion on AWGN frames
+list-1 vs SC LR recursion, BEC     The same against the likelihood-ratio recursion on the
+                                   erasure channel, exact up to the first wrong decision
+list-1 vs SC LR recursion, AWGN    The same on AWGN frames, at least 95% of the bits equal
+noiseless round trips              Every third A of 1 to 140 at six E each, every list size,
+                                   four enabled RNTIs, zero metric and no early exit
+early exit changes no result       400 noisy and random jobs with random limits, decoded with
+                                   early exit on and with EE_DIS
+EE_DIS changes no result           Hit, RNTI, payload and hit metric equal with EE_DIS set and
+                                   clear, lists 1 to 8, N 64 to 512
+early exit follows the single      The stop point and outcome against a replay of the
+limit                              single-limit rule on the full decode's sorts, limits 0, 1
+                                   and 65,535 among them
+one wrong LLR kept at limit 34     Clean DCIs with one wrong-sign LLR (A 81 and 140 at E 864,
+                                   A 72 at E 216) found at every list size with a limit of 34
+BEC block error under sum of Z     Erasure channel, N = E = 128, list 1, p = 0.5: block error
+                                   under the sum of Bhattacharyya parameters
+UCI CRC6/CRC11 vs py3gpp           CRC6 and CRC11 against py3gpp
+UCI transform+repetition vs py3gpp Polar transform at N = 1,024 and repetition against py3gpp
+UCI bit selection vs py3gpp        Rate-matching bit selection against py3gpp
+UCI coded-bit interleaver          The interleaver against 38.212, and the bank fill of the
+                                   full triangle (T 127 and 316 bits in bank 30 at E 8,128)
+UCI construction has room          Every accepted descriptor has K + n_PC free positions
+UCI segmentation and limits        Segmentation, CRC length, n_PC^wm and PARAM_ERR boundaries
+UCI blocks, CRC and concatenation  Blocks carry the payload and pass their CRC, two-block jobs
+                                   concatenate
+UCI parity-check bits              Each parity-check bit against the cyclic register of 38.212
+UCI noiseless SC round trips       Noiseless SC decodes after undoing the interleaver
+UCI job outcomes                   Status, counts and written data with no fault, a payload
+                                   read error and a write error, 168 cases
+PBCH descriptor, errors and record Descriptor round trip, hit, read error, write error and the
+                                   record layout
+PBCH encoder vs nrBCH              The PBCH encoder against py3gpp's BCH encoder
+PBCH high SNR, lists 1 to 8        Every field exact at high SNR at every list size
+PBCH list 1 vs nrBCHDecode         List-1 decisions against py3gpp's SC min-sum BCH decoder at
+                                   low SNR
+PBCH list 8 at low SNR             List-8 hits at least as many as the SC passes, none with a
+                                   wrong a-bar
+abort acceptance rules             Nine constructed ring outcomes judged as allowed or refused
+================================== ==========================================================
+
+``make accuracy`` (outside CI) finds point p1, searches the prescribed limit of
+each point over DCI sizes and list sizes, and compares the fixed-point list-8
+decoder, with early exit off and at each setting, against the floating-point
+list-8 decoder at N = 512 for K = 64 and K = 164. ``make ee-study`` (outside CI)
+compares early-exit rules on noise-only candidates and reports figures only.
 
 5. Seed regression
 ==================
@@ -398,12 +497,36 @@ fails is added to ``REGRESS_PINNED`` in dv/regress.mk, so that ``make test``
 runs it again on its own seed (target ``pinned-seeds``), and it is listed in
 dv/known_failing.txt as ``<name>@<seed>`` until it passes.
 
+The runs pinned in ``REGRESS_PINNED`` are listed in the table below.
+
+==================== ======== =================
+Test                 Build    Seeds
+==================== ======== =================
+enable_clear         large    11
+enable_clear         small    18
+ee_limit_edge        large    18
+ee_limit_edge        small    18
+perf_busy            large    6
+perf_busy_lat150     large    6
+uci_queue            large    3, 5, 11, 14, 16
+uci_queue            small    3, 5, 11, 14, 16
+window_deep          large    10
+window_deep          small    10
+==================== ======== =================
+
+The runs of ``ee_limit_edge`` and ``window_deep`` failed on their stimulus, not
+on the design. ``ee_limit_edge`` found no frame with a metric above 1 at list
+code 1 and E 108 in 32 tries, and the overflow set of ``window_deep`` hid only
+as many DCIs as its hit buffer holds. Both tests were corrected and pass on
+every seed, and the two seeds stay pinned. Only the two ``perf_busy`` runs are
+listed in dv/known_failing.txt.
+
 6. Formal proofs
 ================
 
-``make formal`` proves properties of four blocks with SymbiYosys at reduced
-sizes and runs the same properties as concurrent assertions in the simulator.
-The harnesses in dv/formal instantiate the RTL unchanged, with the sizes set
+``make formal`` proves properties of five blocks with SymbiYosys at reduced
+sizes, in six proofs of 18 tasks (section 6.1), and runs the same properties as
+concurrent assertions in the simulator. The harnesses in dv/formal instantiate the RTL unchanged, with the sizes set
 through the configuration struct, and state their properties as immediate
 assertions, because the prover's front end takes no SVA sequences. The RTL is
 read with ``SYNTHESIS`` defined, so its own assertion blocks are left out of
@@ -651,9 +774,9 @@ Window outcome   outcome_search_record, outcome_hit, outcome_llr_error,       se
                  outcome_flushed and outcome_answered (shm_fv_bind_search.sv
                  in shm_search_window)
 DMA bursts       outstanding_bound and ar_in_page (shm_dma_rd)                dma
-DMA delivery     issue_of_oldest, response_of_oldest and response_data        dma
-                 (shm_fv_bind_dma.sv in shm_dma_rd), push_has_room
-                 (shm_dma_rd_align)
+DMA delivery     r_of_a_client, issue_of_oldest, response_of_oldest and       dma
+                 response_data (shm_fv_bind_dma.sv in shm_dma_rd),
+                 push_has_room (shm_dma_rd_align)
 Dispatch move    move_tag_once, move_launched_kept, move_start_once,          search
                  move_ports, move_from_decode, move_to_idle and move_lands
                  (shm_fv_bind_move.sv in shm_search_dispatch, in the search
@@ -925,66 +1048,79 @@ Saturation of g              shm_scl_fg                 Bit-exact results agains
 
 The cover points are written as cover properties and covergroups in the bind
 modules of dv/cover and are listed in the table below. A covergroup bin is one
-point. Every point must be hit at least once over all runs.
+point. Every point must be hit at least once over all runs. ``make coverage``
+counts 116 points, 31 cover properties and 85 covergroup bins. The bind module
+shm_cov_regs.sv holds the register points and ``cg_status``, shm_cov_scl.sv the
+engine points, ``cg_decode`` and ``cg_dec_rate``, shm_cov_rrec.sv the two
+saturation points, and shm_cov_top.sv ``kill_beside_hit``, ``cg_enc_rate``,
+``cg_uci`` and ``cg_abort``. The points ``abort_done_clear_meets_set``,
+``coal_count_lowered_to_count`` and ``cpl_en_clear_meets_write`` were added
+after the run of section 8.2, which counted the other 113.
 
-============================== =============== ==================================================
-Point                          Sampled in      Shows
-============================== =============== ==================================================
-``repeat_saturate_high``       shm_rrec_fill   Repetition combining clips a sum above +127
-``repeat_saturate_low``        shm_rrec_fill   Repetition combining clips a sum below -127
-``rnti_split_at_crc_bit``      shm_crc         Two enabled RNTIs of one live path expect
-                                               different values at a distributed CRC bit
-``kill_beside_hit``            shm_top         Every path of one engine failed in a job while
-                                               the other engine hands over a hit
-``normalize_all_max``          shm_scl         A sort subtracts a non-zero best metric in a job
-                                               whose channel LLRs all have magnitude 31 or more
-``early_exit_all_failed``      shm_scl_ctrl    Early exit because every survivor failed
-``early_exit_metric_limit``    shm_scl_ctrl    Early exit by the metric limit with a survivor
-                                               unfailed
-``cg_decode`` (24 bins)        shm_scl         Every list size, every decode N from 64 to 512
-                                               and their cross, at the job handshake (K is at
-                                               least 36, so N = 32 never occurs)
-``cg_dec_rate`` (5 bins)       shm_scl         Repetition, puncturing and shortening of decode
-                                               jobs, and each side of the switch at the nearest
-                                               E (7 E - 16 K below 7, 16 K - 7 E at most 7)
-``cg_enc_rate`` (5 bins)       shm_top         The same for encode code blocks, at the
-                                               construction request
-``cg_uci`` (4 bins)            shm_top         One block without parity-check bits, one block
-                                               with them for each value of n_PC^wm, two blocks
-                                               (two blocks never carry parity-check bits)
-``cg_status`` (23 bins)        shm_regs        Every completion status that a ring can produce,
-                                               on every ring, at the record's write response
-``cg_abort`` (24 bins)         shm_top         A ring abort starting while a job of the ring is
-                                               unread, in a descriptor read, queued, in rate
-                                               recovery, decoding, held in an engine or in the
-                                               reorder window, for UCI in payload fetch, CRC and
-                                               construction, transform or output, and for ring 3
-                                               with a FENCE waiting
-``prod_write_meets_fetch``     shm_regs        RING_PROD written in a fetch decision cycle
-``irq_clear_meets_set``        shm_regs        IRQ_STATUS cleared as hardware sets the bit
-``err_clear_meets_set``        shm_regs        ERR_STATUS cleared as hardware sets the bit
-``ring_restart_meets_error``   shm_regs        RING_STAT restart with a new descriptor error
-``cpl_restart_meets_error``    shm_regs        CPL_STAT restart with a new record write error
-``cpl_cons_meets_full``        shm_regs        CPL_CONS written while the completion ring is
-                                               full
-``read_meets_write``           shm_regs        Read and write of one register in one cycle
-``counter_read_meets_step``    shm_regs        Engine counter read as it increments
-``aw_before_w``                shm_regs_lite   AW taken before W
-``w_before_aw``                shm_regs_lite   W taken before AW
-``aw_with_w``                  shm_regs_lite   AW and W taken together
-``ctrl_en_clear_meets_read``   shm_regs        CTRL.EN cleared with a descriptor read in flight
-``ring_en_clear_meets_read``   shm_regs        RING_CTRL.EN cleared with a read of that ring in
-                                               flight
-``abort_meets_aborting``       shm_regs        RING_CTRL.ABORT written while ABORTING
-``restart_meets_aborting``     shm_regs        RING_STAT restart written while ABORTING
-``prod_write_meets_aborting``  shm_regs        RING_PROD written while ABORTING
-``fetch_priority_tie``         shm_regs_fetch  Two or more rings with a descriptor to read at
-                                               the same highest priority
-``cpl_ring_full``              shm_regs_cplw   A completion waits on a full completion ring
-``pbch_lmax_4``                shm_regs_ring   PBCH descriptor with L_max 4
-``pbch_lmax_8``                shm_regs_ring   PBCH descriptor with L_max 8
-``pbch_lmax_64``               shm_regs_ring   PBCH descriptor with L_max 64
-============================== =============== ==================================================
+================================ =============== ==================================================
+Point                            Sampled in      Shows
+================================ =============== ==================================================
+``repeat_saturate_high``         shm_rrec_fill   Repetition combining clips a sum above +127
+``repeat_saturate_low``          shm_rrec_fill   Repetition combining clips a sum below -127
+``rnti_split_at_crc_bit``        shm_crc         Two enabled RNTIs of one live path expect
+                                                 different values at a distributed CRC bit
+``kill_beside_hit``              shm_top         Every path of one engine failed in a job while
+                                                 the other engine hands over a hit
+``normalize_all_max``            shm_scl         A sort subtracts a non-zero best metric in a job
+                                                 whose channel LLRs all have magnitude 31 or more
+``early_exit_all_failed``        shm_scl_ctrl    Early exit because every survivor failed
+``early_exit_metric_limit``      shm_scl_ctrl    Early exit by the metric limit with a survivor
+                                                 unfailed
+``cg_decode`` (24 bins)          shm_scl         Every list size, every decode N from 64 to 512
+                                                 and their cross, at the job handshake (K is at
+                                                 least 36, so N = 32 never occurs)
+``cg_dec_rate`` (5 bins)         shm_scl         Repetition, puncturing and shortening of decode
+                                                 jobs, and each side of the switch at the nearest
+                                                 E (7 E - 16 K below 7, 16 K - 7 E at most 7)
+``cg_enc_rate`` (5 bins)         shm_top         The same for encode code blocks, at the
+                                                 construction request
+``cg_uci`` (4 bins)              shm_top         One block without parity-check bits, one block
+                                                 with them for each value of n_PC^wm, two blocks
+                                                 (two blocks never carry parity-check bits)
+``cg_status`` (23 bins)          shm_regs        Every completion status that a ring can produce,
+                                                 on every ring, at the record's write response
+``cg_abort`` (24 bins)           shm_top         A ring abort starting while a job of the ring is
+                                                 unread, in a descriptor read, queued, in rate
+                                                 recovery, decoding, held in an engine or in the
+                                                 reorder window, for UCI in payload fetch, CRC and
+                                                 construction, transform or output, and for ring 3
+                                                 with a FENCE waiting
+``prod_write_meets_fetch``       shm_regs        RING_PROD written in a fetch decision cycle
+``irq_clear_meets_set``          shm_regs        IRQ_STATUS cleared as hardware sets the bit
+``err_clear_meets_set``          shm_regs        ERR_STATUS cleared as hardware sets the bit
+``abort_done_clear_meets_set``   shm_regs        RING_STAT.ABORT_DONE cleared as hardware sets
+                                                 the bit
+``ring_restart_meets_error``     shm_regs        RING_STAT restart with a new descriptor error
+``cpl_restart_meets_error``      shm_regs        CPL_STAT restart with a new record write error
+``cpl_cons_meets_full``          shm_regs        CPL_CONS written while the completion ring is
+                                                 full
+``coal_count_lowered_to_count``  shm_regs        COAL_COUNT written at or below the completions
+                                                 already counted, in a cycle without a completion
+``read_meets_write``             shm_regs        Read and write of one register in one cycle
+``counter_read_meets_step``      shm_regs        Engine counter read as it increments
+``aw_before_w``                  shm_regs_lite   AW taken before W
+``w_before_aw``                  shm_regs_lite   W taken before AW
+``aw_with_w``                    shm_regs_lite   AW and W taken together
+``ctrl_en_clear_meets_read``     shm_regs        CTRL.EN cleared with a descriptor read in flight
+``ring_en_clear_meets_read``     shm_regs        RING_CTRL.EN cleared with a read of that ring in
+                                                 flight
+``cpl_en_clear_meets_write``     shm_regs        CPL_CTRL.EN cleared while a completion record
+                                                 write is in progress
+``abort_meets_aborting``         shm_regs        RING_CTRL.ABORT written while ABORTING
+``restart_meets_aborting``       shm_regs        RING_STAT restart written while ABORTING
+``prod_write_meets_aborting``    shm_regs        RING_PROD written while ABORTING
+``fetch_priority_tie``           shm_regs_fetch  Two or more rings with a descriptor to read at
+                                                 the same highest priority
+``cpl_ring_full``                shm_regs_cplw   A completion waits on a full completion ring
+``pbch_lmax_4``                  shm_regs_ring   PBCH descriptor with L_max 4
+``pbch_lmax_8``                  shm_regs_ring   PBCH descriptor with L_max 8
+``pbch_lmax_64``                 shm_regs_ring   PBCH descriptor with L_max 64
+================================ =============== ==================================================
 
 The meeting points cover every row of specification section 3.2, the
 write-one-to-clear and restart rows once for each register.
@@ -1013,3 +1149,23 @@ shm_scl.sv:518, else arm               The predicted remaining cycles reach zero
                                        the decode ends. Not reached
 shm_scl_ctrl.sv:224, else arm          The leaf step waits for its feed. Not reached
 ====================================== ====================================================
+
+9. Netlist tests
+================
+
+``make pnr`` proves every routed unit netlist equal to its RTL and then runs
+the netlist tests of dv/gate on the small build's full netlist of
+``make synth-b1``, which are listed in the table below. doc/layout.rst gives
+the equivalence rules (section 5) and the details of both tests (section 6).
+
+=============== ===============================================================
+Target          Contents
+=============== ===============================================================
+gate-reset      tb_gate_reset starts the netlist from unknown register values
+                in four states. The control outputs are unknown before reset,
+                low while ``rst_ni`` is low, and known for 64 cycles after it
+                rises
+gate-harness    The top-level test ``e2e_single`` on the netlist in place of
+                the RTL, with the register-file macros on the model
+                dv/gate/fakeregfile_32x46.sv
+=============== ===============================================================

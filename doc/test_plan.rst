@@ -961,42 +961,33 @@ was hit, or when a cover point has no hit or is missing from the data.
 8.2 Results
 -----------
 
-The figures below were measured with seed 1 by the rules of ``make coverage``
-(``cover-units``, ``cover-harness`` and the report step, run one after the
-other), over the unit testbenches and the top-level tests of both builds.
-Lines and branches are counted after the exclusions of section 8.3, and 284
-lines and 273 branch arms are left out as not counted by the simulator.
+The figures below are those of ``make coverage`` in the CI run of this
+revision on a clean clone (seed 1), over the unit testbenches and the
+top-level tests of both builds. Lines and branches are counted after the
+exclusions of section 8.3, and 284 lines and 273 branch arms are left out as
+not counted by the simulator.
 
 ======== ============= ========= ================ ========= ==============
 Unit     Lines         Lines %   Branch arms      Arms %    Make target
 ======== ============= ========= ================ ========= ==============
 common   139 of 139    100.0%    81 of 81         100.0%    make coverage
 cons     468 of 468    100.0%    174 of 175       99.4%     make coverage
-dma      239 of 239    100.0%    114 of 114       100.0%    make coverage
-enc      760 of 760    100.0%    377 of 380       99.2%     make coverage
-regs     499 of 499    100.0%    289 of 289       100.0%    make coverage
-rrec     230 of 230    100.0%    87 of 87         100.0%    make coverage
-scl      694 of 694    100.0%    314 of 316       99.4%     make coverage
-search   722 of 722    100.0%    251 of 252       99.6%     make coverage
+dma      235 of 235    100.0%    99 of 99         100.0%    make coverage
+enc      760 of 760    100.0%    378 of 380       99.5%     make coverage
+regs     527 of 527    100.0%    310 of 310       100.0%    make coverage
+rrec     324 of 324    100.0%    126 of 126       100.0%    make coverage
+scl      713 of 713    100.0%    318 of 320       99.4%     make coverage
+search   847 of 847    100.0%    308 of 309       99.7%     make coverage
 top      4 of 4        100.0%    none             -         make coverage
 pkg      none          -         none             -         make coverage
-Total    3755 of 3755  100.0%    1687 of 1694     99.6%     make coverage
+Total    4017 of 4017  100.0%    1794 of 1800     99.7%     make coverage
 ======== ============= ========= ================ ========= ==============
 
-All 113 cover points were hit. The point ``cg_abort.abort_place.uci_queued``
-samples a UCI descriptor that waits in its prefetch slot, because the abort
-itself closes the descriptor handshake to the encoder. It was changed to this
-after the harness builds of this run, and its hit comes from
-``cover_abort_stages`` on the small build, rebuilt and run again after the
-change. Every other figure comes from the builds before it.
-
-``make coverage`` as one target was not timed, because the machine was shared
-and loaded throughout. On it, a harness build took 12 to 17 minutes and a unit
-testbench build 2 to 4 minutes, and the coverage builds ran the top-level tests
-three to five times slower than the builds of ``make test``. From these, one run
-at ``-j8`` on an idle 8-core machine is estimated at 15 to 20 minutes, most of it
-in the two harness builds. ``make test`` keeps its own builds, because the
-coverage builds would slow its tests by that factor.
+All 116 cover points were hit. The six branch arms that stay uncovered are
+listed with their reasons in section 8.5. The target took 750 s at ``-j8`` on
+8 cores, most of it in the two harness builds with coverage. ``make test``
+keeps its own builds, because the coverage builds run the tests three to five
+times slower.
 
 8.3 Exclusions
 --------------
@@ -1053,9 +1044,7 @@ counts 116 points, 31 cover properties and 85 covergroup bins. The bind module
 shm_cov_regs.sv holds the register points and ``cg_status``, shm_cov_scl.sv the
 engine points, ``cg_decode`` and ``cg_dec_rate``, shm_cov_rrec.sv the two
 saturation points, and shm_cov_top.sv ``kill_beside_hit``, ``cg_enc_rate``,
-``cg_uci`` and ``cg_abort``. The points ``abort_done_clear_meets_set``,
-``coal_count_lowered_to_count`` and ``cpl_en_clear_meets_write`` were added
-after the run of section 8.2, which counted the other 113.
+``cg_uci`` and ``cg_abort``.
 
 ================================ =============== ==================================================
 Point                            Sampled in      Shows
@@ -1141,11 +1130,11 @@ shm_cons_ilv.sv:80, else arm           Not reached. Decode and PBCH jobs use the
 shm_enc_out_ilv.sv:121, then arm       Unreachable as far as read: E_r below the triangle
                                        side T needs T(T-1)/2 < E_r < T, which no E_r of 1
                                        or more meets. Not excluded, because not proved
-shm_enc_out_ilv.sv:316 and 323, else   Not reached. No test held the interleaver without
-                                       an advance in those two branches
-shm_search_window.sv:260, else arm     Not reached. No engine result arrived for a window
+shm_enc_out_ilv.sv:316, else arm       Not reached. No test held the interleaver without
+                                       an advance in that branch
+shm_search_window.sv:265, else arm     Not reached. No engine result arrived for a window
                                        tag of an aborted ring in any test
-shm_scl.sv:518, else arm               The predicted remaining cycles reach zero before
+shm_scl.sv:539, else arm               The predicted remaining cycles reach zero before
                                        the decode ends. Not reached
 shm_scl_ctrl.sv:224, else arm          The leaf step waits for its feed. Not reached
 ====================================== ====================================================

@@ -162,7 +162,9 @@ The synthesis cell counts are those of the layout's own synthesis run. The
 difference to the routed count is mostly hold buffers at BC and the taps.
 
 The area and utilization of scl include its 24 macros (2,451 um2). No
-layout had an antenna violation or an open. The engine layout took about 24
+layout had an antenna violation or an open. The scl layout gave 132 power-grid
+warnings in ``make pnr``, each a missing VDD via from M4 to M5 on the M5 stripe
+at the right core edge beside the right column of register files. The engine layout took about 24
 minutes in ``make pnr`` on two cores (``PNR_CORES=2``), with 1 minute of
 synthesis, 18 minutes of placement and routing and 5 minutes of equivalence,
 on a machine shared with other runs. Rate recovery took 8 minutes of placement

@@ -797,10 +797,10 @@ beats at its offset, which is more than the proof's byte pattern per client.
 
 Every task passes. The run time of each task is printed in the summary of
 ``make formal``. The move proof's tasks took 16 s (prove), 240 s (cover) and
-367 s (feed) with one solver process each, run alone. The whole target, with its eight simulation runs, took 3
-minutes 20 seconds at ``-j8`` on the development machine, which other jobs
-shared (load average about 11 on 8 cores). The longest task is
-formal-dma:delivery (189 s).
+367 s (feed) with one solver process each, run alone. The whole target, with
+its eight simulation runs, took 238 s at ``-j8`` in the CI run that the
+README gives, on 8 cores shared with ``make regress``. The longest task in
+that run was formal-move:cover (225 s).
 
 The realignment FIFO of each DMA read client has one place more than the burst
 limit. An entry is popped one cycle after the last burst of its request
@@ -912,7 +912,9 @@ the design's own assertions or the testbench watchdog. They ran in one call of
 dv/mutants/run.sh with three runs in parallel, in 645 s, and the search rows
 again on the final search testbench. The six proved rows ran in one call with
 two runs in parallel, in 1,929 s, most of it the proof of m036 (513 s) and the
-register testbench without a fault (723 s).
+register testbench without a fault (723 s). In the CI run that the README
+gives, the whole target ran the 65 rows and six proofs with eight runs in
+parallel in 1,276 s, and the proof of m036 took 394 s.
 
 The results are given in the table below.
 
@@ -984,8 +986,9 @@ Total    4017 of 4017  100.0%    1794 of 1800     99.7%     make coverage
 ======== ============= ========= ================ ========= ==============
 
 All 116 cover points were hit. The six branch arms that stay uncovered are
-listed with their reasons in section 8.5. The target took 750 s at ``-j8`` on
-8 cores, most of it in the two harness builds with coverage. ``make test``
+listed with their reasons in section 8.5. The target took 1,754 s at ``-j8``
+on 8 cores shared with ``make regress`` in the CI run that the README gives,
+most of it in the two harness builds with coverage. ``make test``
 keeps its own builds, because the coverage builds run the tests three to five
 times slower.
 

@@ -38,6 +38,9 @@ E                             1 to 8,192    1 to 8,192
 
 Every decode job has K of at least 36 (section 6.1), so its N is at least 64.
 
+Figures in this manual that name no make target are design values computed from
+the schedule, not measurements.
+
 2. Ports
 ========
 
@@ -1198,7 +1201,7 @@ Growth since the first sort and CRC exit    85.1%    54.2%    27.2%
 =========================================== ======== ======== ========
 
 No studied rule reaches 70% of the full decode at P1. The best figure there is
-80.0%, from a shape fitted to the frames it is measured on.
+80.0%, from a shape fitted to the frames it is measured on (``make ee-study``).
 
 6.7 PBCH
 --------

@@ -14,7 +14,9 @@ Design Review
 The plan of the block was reviewed before design work by reading only. The
 reviewers worked concrete cases through it (operations that meet on the same
 state, full queues, errors and resets in mid-operation) and recomputed its cycle
-budgets. A second review of the plan followed with the same method. Every fault
+budgets. The figures in the failing cases are the reviewers' estimates of the
+plan at the time, made by reading, and not measurements unless a make target is
+named. A second review of the plan followed with the same method. Every fault
 that was shown with a failing case is listed below with its fix and the test or
 run that covers it. Test names are those of doc/test_plan.rst. Ring abort,
 PBCH decoding and UCI encoding were reviewed again in the same way when they
@@ -227,7 +229,7 @@ be wrong or a target missed, and Minor otherwise.
    * - 22
      - The noise-only decode-time target was not judged at any stated point or
        by any test on the engine, and the specification's own estimate misses
-       it at P1 (85.2% of the full decode).
+       it at P1 (85.2% of the full decode in ``make ee-study``).
      - Major
      - Section 6.6 states the three points, their limits and the tests that
        judge the target. The miss at P1 is a known issue.

@@ -28,8 +28,9 @@ reorder window. The encoder is laid out whole at 124,000 cells, because no
 field of ``shm_cfg_t`` reduces it without removing a feature. The engine is
 laid out whole at 155,000 cells as the small build ships it, engine 0 with its
 sort and CRC units, and its two stage memories on 24 register-file macros.
-shm_top was not laid out, because the small build holds about 478,000 cells.
-These counts are those of each layout's own synthesis in ``make pnr``.
+shm_top was not laid out, because the small build holds about 478,000 cells
+(``make synth``). The other counts are those of each layout's own synthesis in
+``make pnr``.
 
 The layouts and their configurations are listed in the table below. Fields
 that are not named have the values of the build given.
@@ -172,14 +173,14 @@ and routing and 1 minute of equivalence on two cores.
 
 An earlier engine layout at a reduced size (two f/g elements per path, with
 four ``fakeregfile_128x64`` in one row at x of 50, 90, 130 and 170 um) did
-not route clean. Its four runs left 321 to 419 violations each. A rebuild of
-one of them left 335, and 329 of these were at the pin edge of the macro at
-x 90 um, the only one whose pin centres lay under an M5 track. The router
-reached 127 of its 210 pins with a via on the pin centre, whose M4 pad broke
-the spacing to the macro's straps (24 nm beyond the pins in this macro
-shape), and the M5 wires of those vias, all on the same track, shorted with
-each other. The other three macros had their pins reached on M4 or by vias
-whose pads ended within the pin, and routed clean.
+not route clean. Its four runs in ``make pnr`` left 321 to 419 violations
+each. A rebuild of one of them left 335, and 329 of these were at the pin edge
+of the macro at x 90 um, the only one whose pin centres lay under an M5 track.
+The router reached 127 of its 210 pins with a via on the pin centre, whose M4
+pad broke the spacing to the macro's straps (24 nm beyond the pins in this
+macro shape), and the M5 wires of those vias, all on the same track, shorted
+with each other. The other three macros had their pins reached on M4 or by
+vias whose pads ended within the pin, and routed clean.
 
 With ``fakeregfile_32x46`` the shipped size also routes clean when the M5
 tracks lie on the pin centres, and in that layout the router put no via on a

@@ -786,9 +786,9 @@ Dispatch move    move_tag_once, move_launched_kept, move_start_once,          se
 The progress assertion is checked only while the simulated environment has
 kept to the latencies of section 6.2 since the tracker was last idle, because
 the bound holds for those latencies only. The regs testbench answers more
-slowly, so on seed 1 of both builds the check is armed in a few hundred
-cycles per ring and never while the oldest descriptor has waited more than one
-cycle.
+slowly, so in ``make formal`` on seed 1 of both builds the check is armed in a
+few hundred cycles per ring and never while the oldest descriptor has waited
+more than one cycle.
 response_data compares every byte of a response with the request's own R
 beats at its offset, which is more than the proof's byte pattern per client.
 
@@ -913,7 +913,7 @@ dv/mutants/run.sh with three runs in parallel, in 645 s, and the search rows
 again on the final search testbench. The six proved rows ran in one call with
 two runs in parallel, in 1,929 s, most of it the proof of m036 (513 s) and the
 register testbench without a fault (723 s). In the CI run that the README
-gives, the whole target ran the 65 rows and six proofs with eight runs in
+gives, ``make mutants`` ran the 65 rows and six proofs with eight runs in
 parallel in 1,276 s, and the proof of m036 took 394 s.
 
 The results are given in the table below.
@@ -986,9 +986,9 @@ Total    4017 of 4017  100.0%    1794 of 1800     99.7%     make coverage
 ======== ============= ========= ================ ========= ==============
 
 All 116 cover points were hit. The six branch arms that stay uncovered are
-listed with their reasons in section 8.5. The target took 1,754 s at ``-j8``
-on 8 cores shared with ``make regress`` in the CI run that the README gives,
-most of it in the two harness builds with coverage. ``make test``
+listed with their reasons in section 8.5. ``make coverage`` took 1,754 s at
+``-j8`` on 8 cores shared with ``make regress`` in the CI run that the README
+gives, most of it in the two harness builds with coverage. ``make test``
 keeps its own builds, because the coverage builds run the tests three to five
 times slower.
 

@@ -25,7 +25,7 @@ MODEL_HDRS    := $(MODEL_DIR)/shm_model.h \
                  $(MODEL_DIR)/shm_uci.h \
                  $(MODEL_DIR)/shm_ee_settings.h
 
-.PHONY: model-test model-tables accuracy ee-study
+.PHONY: model-test model-tables accuracy ee-study rank-study
 
 MODEL_TESTS   := $(MODEL_DIR)/shm_model_test.cpp \
                  $(MODEL_DIR)/shm_ee_test.cpp
@@ -64,3 +64,9 @@ accuracy: $(MODEL_BUILD)/shm_model_test
 
 ee-study: $(MODEL_BUILD)/shm_model_test
 	$(MODEL_BUILD)/shm_model_test --ee-study --frames 1000 --threads $(MODEL_THREADS)
+
+# Outside CI. Frames whose list-2 or list-4 result depends on where failed
+# candidates are ranked, the first three of which are the scl testbench's cases.
+rank-study: $(MODEL_BUILD)/shm_model_test
+	$(MODEL_BUILD)/shm_model_test --rank-cases $(MODEL_BUILD)/rank_cases.txt 30
+	head -5 $(MODEL_BUILD)/rank_cases.txt | cmp - dv/tests/cases/scl_rank_cases.txt

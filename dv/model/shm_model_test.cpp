@@ -625,8 +625,11 @@ int write_rank_cases(const std::string& path, int count) {
   std::fprintf(out, "# A E list RNTI payload-bits LLR-bytes-in-hex\n");
 
   Draw d(5);
-  int  found = 0;
+  int  found  = 0;
+  int  lost   = 0;
+  int  frames = 0;
   for (int f = 0; f < 400000 && found < count; ++f) {
+    ++frames;
     const int  A    = d.range(12, 111);
     const int  E    = (f % 2) ? 864 : d.range(200, 499);
     const auto a    = random_bits(d, A);
@@ -639,7 +642,10 @@ int write_rank_cases(const std::string& path, int count) {
     const auto ch    = rate_recover(job.llr_bytes.data(), E, c.g);
     const auto spec  = decode_recovered(ch, c, job);
     const auto first = decode_recovered(ch, c, job, true);
-    if ((spec.hit && spec.payload == a) == (first.hit && first.payload == a)) continue;
+    const bool spec_ok  = spec.hit && spec.payload == a;
+    const bool first_ok = first.hit && first.payload == a;
+    if (spec_ok == first_ok) continue;
+    lost += !spec_ok;
 
     std::fprintf(out, "%d %d %d %d ", A, E, job.list, rnti);
     for (auto b : a) std::fputc('0' + b, out);
@@ -649,6 +655,8 @@ int write_rank_cases(const std::string& path, int count) {
     ++found;
   }
   std::fclose(out);
+  std::printf("rank cases: %d of %d frames differ, %d lost and %d gained by the specified ranking\n",
+              found, frames, lost, found - lost);
   check(found == count, "rank cases", std::to_string(found) + " frames written to " + path);
   return 0;
 }

@@ -11,29 +11,29 @@ Design Review
 1. Scope
 ========
 
-The plan of the block was reviewed before design work by reading only. The
-reviewers worked concrete cases through it (operations that meet on the same
-state, full queues, errors and resets in mid-operation) and recomputed its cycle
-budgets. The figures in the failing cases are the reviewers' estimates of the
-plan at the time, made by reading, and not measurements unless a make target is
-named. A second review of the plan followed with the same method. Every fault
-that was shown with a failing case is listed below with its fix and the test or
-run that covers it. Test names are those of doc/test_plan.rst. Ring abort,
-PBCH decoding and UCI encoding were reviewed again in the same way when they
-were designed, and findings 17 to 20 come from that review. Early exit was
-reviewed in the same way when a limit that grows with the bit index was
-proposed, and findings 21 to 26 come from that review. The LLR prefetch ahead
-of slot allocation, largest-N dispatch and the handshake of aborted engine
-results were reviewed in the same way from the specification and the package,
-and findings 27 to 36 come from that review. The move of a waiting job
-between engines, the pick over the whole window and its growth to 32 entries
-were reviewed in the same way from the requirements, the specification and
-the change, by a reviewer who had no part in it, and findings 37 to 42 come
-from that review. The cases worked and found to hold as section 5.6 gives
-them were a move that meets the start, a kill, a result or an abort, aborts of
-either decode ring during and after a move, an LLR read error on a moved job
-and on a job dispatched ahead of it, duplicates, a full window and pool, every
-buffer held, reset in mid-move, and the small build's single engine.
+The plan of the block was reviewed before design work by reading only.
+Concrete cases were worked through it (operations that meet on the same state,
+full queues, errors and resets in mid-operation), and its cycle budgets were
+recomputed. The figures in the failing cases are estimates of the plan at the
+time, made by reading, and not measurements unless a make target is named. A
+second review of the plan followed with the same method. Every fault that was
+shown with a failing case is listed below with its fix and the test or run that
+covers it. Test names are those of doc/test_plan.rst. Ring abort, PBCH decoding
+and UCI encoding were reviewed again in the same way when they were designed,
+and findings 17 to 20 come from that review. Early exit was reviewed in the
+same way when a limit that grows with the bit index was proposed, and findings
+21 to 26 come from that review. The LLR prefetch ahead of slot allocation,
+largest-N dispatch and the handshake of aborted engine results were reviewed in
+the same way from the specification and the package, and findings 27 to 36 come
+from that review. The move of a waiting job between engines, the pick over the
+whole window and its growth to 32 entries were reviewed in the same way from
+the requirements, the specification and the change, apart from their design,
+and findings 37 to 42 come from that review. The cases worked and found to hold
+as section 5.6 gives them were a move that meets the start, a kill, a result or
+an abort, aborts of either decode ring during and after a move, an LLR read
+error on a moved job and on a job dispatched ahead of it, duplicates, a full
+window and pool, every buffer held, reset in mid-move, and the small build's
+single engine.
 
 2. Findings
 ===========
@@ -137,8 +137,8 @@ be wrong or a target missed, and Minor otherwise.
        survivor has failed. Only unfailed paths are selected (specification
        sections 6.5 and 6.6). Ranking passing candidates first would bring the
        fault back, so a failed candidate can displace a passing one. The
-       engine testbench found this in 1 of about 6,000 noisy list-2 and list-4
-       frames of the reference model.
+       reference model loses a DCI this way in 30 of 71,387 noisy list-2 and
+       list-4 frames (``make rank-study``).
      - ``scl`` testbench (noise-only K = 56 at list 8), ``search_blind``
    * - 13
      - An unsegmented encode with A = 100 and E = 8,128 fills the triangle
@@ -167,7 +167,7 @@ be wrong or a target missed, and Minor otherwise.
      - ``cons`` testbench (cycles per N), ``perf_busy``
    * - 16
      - A completion for a descriptor that was never read carried a cookie the
-       block did not have, and the value written was left to the designer.
+       block did not have, and the plan did not give the value written.
      - Major
      - The cookie is written as 0 with COOKIE_VALID clear, so software
        identifies the job by ring and descriptor index.
@@ -425,10 +425,10 @@ be wrong or a target missed, and Minor otherwise.
 3. Specification check
 ======================
 
-Before the first release a verifier who had not worked on the block read the
-specification and the ports of shm_top only, and listed every outcome that was
-not given, every meeting on one resource without an outcome and every two
-statements that disagreed. The findings are listed in the table below with the
+Before the first release the specification and the ports of shm_top alone were
+read, apart from the design and the tests, for every outcome that was not given,
+every meeting on one resource without an outcome and every two statements that
+disagreed. The findings are listed in the table below with the
 outcome now given and the test that covers it. S26 changed the register block.
 For S35 the specification now states what the block does.
 

@@ -476,6 +476,10 @@ each point over DCI sizes and list sizes, and compares the fixed-point list-8
 decoder, with early exit off and at each setting, against the floating-point
 list-8 decoder at N = 512 for K = 64 and K = 164. ``make ee-study`` (outside CI)
 compares early-exit rules on noise-only candidates and reports figures only.
+``make rank-study`` (outside CI) draws noisy list-2 and list-4 frames until 30
+decode differently when failed candidates are ranked last, counts the frames
+drawn and the DCIs lost and gained, and checks that its first three frames are
+those of the ``scl`` testbench's case file.
 
 5. Seed regression
 ==================
@@ -518,8 +522,13 @@ The runs of ``ee_limit_edge`` and ``window_deep`` failed on their stimulus, not
 on the design. ``ee_limit_edge`` found no frame with a metric above 1 at list
 code 1 and E 108 in 32 tries, and the overflow set of ``window_deep`` hid only
 as many DCIs as its hit buffer holds. Both tests were corrected and pass on
-every seed, and the two seeds stay pinned. Only the two ``perf_busy`` runs are
-listed in dv/known_failing.txt.
+every seed, and the two seeds stay pinned. The runs of ``enable_clear`` failed
+on the design, which took a descriptor read more than one cycle after the write
+that cleared the ring's enable. Descriptor reads not yet on the bus are now
+cancelled (doc/interface.rst, section 5.1), and both runs pass. The runs of
+``uci_queue`` were pinned when the seed regression was added, and the record
+of this repository gives no reason for them. They pass. Only the two
+``perf_busy`` runs are listed in dv/known_failing.txt.
 
 6. Formal proofs
 ================
@@ -805,8 +814,9 @@ that run was formal-move:cover (225 s).
 The realignment FIFO of each DMA read client has one place more than the burst
 limit. An entry is popped one cycle after the last burst of its request
 retires, so in that cycle a client can hold one entry more than it has bursts
-open. With the FIFO only as deep as the limit, formal-dma:delivery fails, and
-a bounded run from reset loses an open request at step 7. The request whose
+open. With the FIFO only as deep as the limit, formal-dma:delivery fails on a
+copy of the DMA, and a bounded run from reset, outside ``make formal``, loses
+an open request. The request whose
 first burst issues in that cycle is not queued, its data goes out under the
 next request's tag, and it never closes.
 
@@ -820,8 +830,9 @@ The proofs have the following limits.
   dispatch with three LLR buffers, against seven in the large build, and with
   engines and rate recovery written from the specification.
 * The progress bound of 60 cycles is the largest wait plus remaining time that
-  the harness counts, not the longest wait. Bounded runs from reset reach a
-  wait of 34 cycles and found none of 40 within 52 cycles.
+  the harness counts, not the longest wait. Bounded runs from reset outside
+  ``make formal`` reached a wait of 34 cycles and found none of 40 within 52
+  cycles.
 * The window and the DMA have no progress proof.
 
 
@@ -907,14 +918,12 @@ Thirteen rows (m054 to m066) were drawn on the lines changed by the move of a
 waiting job, the rate-recovery hold, the 32-entry window and pool, VERSION,
 ENG_MOVED and the COAL_COUNT fix, in the dispatch, pool, window, rate-recovery,
 engine and register units, with draw.sh's changed-line mode taken against the
-table's state before those changes. All thirteen are killed, seven of them by
-the design's own assertions or the testbench watchdog. They ran in one call of
-dv/mutants/run.sh with three runs in parallel, in 645 s, and the search rows
-again on the final search testbench. The six proved rows ran in one call with
-two runs in parallel, in 1,929 s, most of it the proof of m036 (513 s) and the
-register testbench without a fault (723 s). In the CI run that the README
-gives, ``make mutants`` ran the 65 rows and six proofs with eight runs in
-parallel in 1,276 s, and the proof of m036 took 394 s.
+table's state before those changes. All thirteen are killed in ``make
+mutants``, seven of them by the design's own assertions or the testbench
+watchdog, as the first report that the target prints for each row shows. In
+the CI run that the README gives, ``make mutants`` ran the 65 rows and six
+proofs with eight runs in parallel in 1,276 s, and the proof of m036 took
+394 s.
 
 The results are given in the table below.
 

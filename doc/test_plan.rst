@@ -805,11 +805,10 @@ beats at its offset, which is more than the proof's byte pattern per client.
 ----------------------
 
 Every task passes. The run time of each task is printed in the summary of
-``make formal``. The move proof's tasks took 16 s (prove), 240 s (cover) and
-367 s (feed) with one solver process each, run alone. The whole target, with
-its eight simulation runs, took 238 s at ``-j8`` in the CI run that the
-README gives, on 8 cores shared with ``make regress``. The longest task in
-that run was formal-move:cover (225 s).
+``make formal``. The whole target, with its eight simulation runs, took 243 s
+at ``-j8`` on 8 cores in the CI run that the README gives, and the move
+proof's tasks took 16 s (prove), 223 s (cover) and 124 s (feed). The longest
+task in that run was formal-move:cover.
 
 The realignment FIFO of each DMA read client has one place more than the burst
 limit. An entry is popped one cycle after the last burst of its request
@@ -922,8 +921,8 @@ table's state before those changes. All thirteen are killed in ``make
 mutants``, seven of them by the design's own assertions or the testbench
 watchdog, as the first report that the target prints for each row shows. In
 the CI run that the README gives, ``make mutants`` ran the 65 rows and six
-proofs with eight runs in parallel in 1,276 s, and the proof of m036 took
-394 s.
+proofs with eight runs in parallel in 1,535 s, and the proof of m036 took
+421 s.
 
 The results are given in the table below.
 
@@ -995,9 +994,8 @@ Total    4017 of 4017  100.0%    1794 of 1800     99.7%     make coverage
 ======== ============= ========= ================ ========= ==============
 
 All 116 cover points were hit. The six branch arms that stay uncovered are
-listed with their reasons in section 8.5. ``make coverage`` took 1,754 s at
-``-j8`` on 8 cores shared with ``make regress`` in the CI run that the README
-gives, most of it in the two harness builds with coverage. ``make test``
+listed with their reasons in section 8.5. ``make coverage`` took 1,157 s at
+``-j8`` on 8 cores in the CI run that the README gives, most of it in the two harness builds with coverage. ``make test``
 keeps its own builds, because the coverage builds run the tests three to five
 times slower.
 

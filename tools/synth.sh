@@ -43,7 +43,7 @@ done
 
 # Units keep their borders so that cells and registers are reported per unit.
 keeps=()
-for unit in shm_regs shm_dma shm_search shm_rrec shm_cons shm_scl shm_enc; do
+for unit in shm_regs shm_dma shm_search shm_rrec shm_cons shm_cons_store shm_scl shm_enc; do
   keeps+=(--keep "$unit")
 done
 

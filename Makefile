@@ -30,12 +30,13 @@ KNOWN_FAILING := dv/known_failing.txt
 UNITS        := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 UNIT_TESTS   := $(foreach unit,$(UNITS),$(foreach build,$(BUILDS),$(unit)-b$(build)))
 
+# -O1 builds the testbenches in about two thirds of the time of the default -Os.
 VERILATOR_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-                 --build-jobs 2
+                 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: all lint test elab venv synth mutants clean unit-tests model-test harness-test \
-        header-check sim-test FORCE
+        header-check sim-test vectors FORCE
 
 all: lint test elab
 
@@ -70,7 +71,7 @@ $(BUILD_DIR)/lint/slang-b%.ok: FORCE
 
 # The unit testbenches get the same -Wall check. Their waivers sit in the
 # testbench files, each with its reason.
-LINT_TB_UNITS := common cons dma enc encout regs rrec scl sclsmoke search types
+LINT_TB_UNITS := common cons dma enc encout regs rrec scl sclsmoke search store types
 LINT_TB_STAMPS := $(foreach unit,$(LINT_TB_UNITS),$(foreach build,$(BUILDS),\
                     $(BUILD_DIR)/lint/tb-$(unit)-b$(build).ok))
 
@@ -109,7 +110,12 @@ $(BUILD_DIR)/unit/%.result: FORCE
 	echo "$$result" > $@; \
 	echo "$* $$result"
 
-unit-tests: $(addprefix $(BUILD_DIR)/unit/,$(addsuffix .result,$(UNIT_TESTS)))
+# The longest builds start first, so that none of them is left to the end.
+UNIT_FIRST := regs types scl search sclsmoke
+UNIT_ORDER := $(foreach unit,$(UNIT_FIRST),$(filter $(unit)-b%,$(UNIT_TESTS))) \
+              $(filter-out $(foreach unit,$(UNIT_FIRST),$(unit)-b%),$(UNIT_TESTS))
+
+unit-tests: $(addprefix $(BUILD_DIR)/unit/,$(addsuffix .result,$(UNIT_ORDER)))
 	@test -n "$(UNIT_TESTS)" || { echo "test: no unit testbench found"; exit 1; }
 	@failed=0; \
 	echo "unit test summary (seed $(SEED))"; \
@@ -129,8 +135,9 @@ header-check:
 	@test -f dv/unit/regs/header_check.py || { echo "test: dv/unit/regs/header_check.py is missing"; exit 1; }
 	$(PYTHON) dv/unit/regs/header_check.py
 
-# The four parts run side by side under make -j.
-test: unit-tests header-check model-test harness-test
+# The four parts run side by side under make -j, the harness first because
+# its builds and runs take longest.
+test: harness-test unit-tests header-check model-test
 	@echo "test: all passed"
 
 # The model and harness bring their own rules; a missing one fails the run.
@@ -143,6 +150,10 @@ test: unit-tests header-check model-test harness-test
 -include dv/formal/formal.mk
 -include dv/regress.mk
 -include syn/pnr.mk
+
+# Vectors that the tests and the coverage runs share. CI makes them before
+# the two targets run side by side, so that they are not written twice at once.
+vectors: $(addprefix $(BUILD_DIR)/vectors/,dci_al8_al16.txt uci_stages.txt pbch_frames.txt)
 
 ifeq ($(wildcard dv/model/model.mk),)
 model-test:

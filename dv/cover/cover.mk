@@ -16,6 +16,7 @@ COVER_MIN        ?= 90
 COVER_UNIT_DEPS  := $(wildcard rtl/*/*.sv rtl/*/*.f dv/unit/*/* dv/model/*.cpp dv/model/*.h) \
                     $(COVER_BINDS)
 COVER_UNIT_DATS  := $(addprefix $(COVER_DATA)/unit/,$(addsuffix .dat,$(UNIT_TESTS)))
+COVER_UNIT_ORDER := $(addprefix $(COVER_DATA)/unit/,$(addsuffix .dat,$(UNIT_ORDER)))
 COVER_HARNESS    := $(HARNESS_TESTS) $(HARNESS_PERF)
 COVER_HARNESS_DATS := $(foreach build,$(HARNESS_BUILDS),\
                         $(foreach test,$(COVER_HARNESS),$(COVER_DATA)/harness/$(build)_$(test).dat))
@@ -57,7 +58,7 @@ $(COVER_DATA)/unit/%.dat: $(COVER_OUT)/unit/%/build.ok
 # The build stamps are kept, so that an unchanged testbench is not rebuilt.
 .SECONDARY: $(foreach test,$(UNIT_TESTS),$(COVER_OUT)/unit/$(test)/build.ok)
 
-cover-units: $(COVER_UNIT_DATS)
+cover-units: $(COVER_UNIT_ORDER)
 
 # -----------------------------------------------------------------------------
 # Top-level harness, both builds
@@ -88,7 +89,9 @@ cover-harness: $(COVER_OUT)/harness.ok
 # Merge and report
 # -----------------------------------------------------------------------------
 
-coverage: $(COVER_UNIT_DATS) $(COVER_OUT)/harness.ok
+# The harness goes first and the units in the order of make test, so that the
+# longest builds start first.
+coverage: $(COVER_OUT)/harness.ok $(COVER_UNIT_ORDER)
 	@test -f $(COVER_REPORT) || { echo "coverage: $(COVER_REPORT) is missing"; exit 1; }
 	$(PYTHON) $(COVER_REPORT) --min $(COVER_MIN) --exclusions $(COVER_EXCLUSIONS) \
 	  --binds "$(COVER_BINDS)" --uncovered $(COVER_OUT)/uncovered.txt \

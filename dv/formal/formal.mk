@@ -52,7 +52,11 @@ flatten() { while read -r line; do \
 for list in $(1); do flatten < $$list; done
 endef
 
-FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
+# The longest proofs start first, so that none of them is left to the end.
+FORMAL_FIRST   := move dma llr
+FORMAL_ORDER   := $(foreach proof,$(FORMAL_FIRST),$(filter $(proof),$(FORMAL_PROOFS))) \
+                  $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
+FORMAL_RESULTS := $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_ORDER)))
 
 # Each task of a proof is reported as formal-<proof>:<task>. Tasks named in
 # $(KNOWN_FAILING) run and are reported, but do not fail the target.

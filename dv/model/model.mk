@@ -70,3 +70,15 @@ ee-study: $(MODEL_BUILD)/shm_model_test
 rank-study: $(MODEL_BUILD)/shm_model_test
 	$(MODEL_BUILD)/shm_model_test --rank-cases $(MODEL_BUILD)/rank_cases.txt 30
 	head -5 $(MODEL_BUILD)/rank_cases.txt | cmp - dv/tests/cases/scl_rank_cases.txt
+
+# Outside CI. Schedule model of the decode feed in the busy test.
+FEED_MODEL_OUT ?= $(MODEL_BUILD)/feed_model.md
+
+$(MODEL_BUILD)/shm_feed_test: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/shm_feed_test.cpp
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_FLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/shm_feed_test.cpp
+
+.PHONY: feed-model
+feed-model: $(MODEL_BUILD)/shm_feed_test
+	$(MODEL_BUILD)/shm_feed_test --seeds 21 --threads 2 --out $(FEED_MODEL_OUT)
+	cat $(FEED_MODEL_OUT)

@@ -35,7 +35,18 @@ error on a moved job and on a job dispatched ahead of it, duplicates, a full
 window and pool, every buffer held, reset in mid-move, and the small build's
 single engine. Fast decoding (specification section 6.8) was reviewed in the
 same way from the requirements and the plan, with its node walk rebuilt at
-N 512 and K 164, and findings 43 to 47 come from that review.
+N 512 and K 164, and findings 43 to 47 come from that review. The construction
+store and the feed sizing of ``make feed-model`` were reviewed from the
+requirements, the specification and the change, apart from their design, and
+findings 48 to 52 come from that review. The cases worked and found to hold as
+section 5.6 gives them were a start on one engine in the cycle in which the
+other would start the same job (two slots never hold one job), aborts of either
+decode ring while a job waits, loads, moves or has its construction running, an
+LLR read error on a moved job, a construction reused after an abort, a full
+window, reset in mid-load and in mid-construction, the small build, the sizes
+11 and 8 on one candidate, every entry in use, a fill for an entry whose jobs
+were all dropped, four references given back in one cycle, an encode
+construction among store constructions, and every exit path of a job.
 
 2. Findings
 ===========
@@ -429,29 +440,36 @@ be wrong or a target missed, and Minor otherwise.
        decodes a8 to a10 freely and reports a real 11-bit DCI as a size-8 hit,
        and in the other order misses it.
      - Major
-     - No construction is reused. Every job's roles, known-zero marks and
-       node types are formed from its own A and E.
-     - ``fast_f1``, ``cons`` testbench (node types against the model, sizes
-       below 12)
+     - Constructions are reused only from the construction store, whose key
+       holds A, A', K, E, N, the rate-matching mode and the CRC kind, so a
+       job's roles, known-zero marks and node types are those of its own A
+       and E.
+     - ``fast_f1``, ``fast_reuse_f1``, ``store`` testbench (A 11 and A 8 at
+       E 108 against a fresh construction), ``cons`` testbench
    * - 44
      - The feed was sized for construction only. At P3 a fast noise-only
        decode takes some 40 to 60 cycles, so two engines ask for a job every
        20 to 30 cycles, more than the LLR reads, construction and slot fill
        of the current feed give at a read latency of 150 cycles.
      - Major
-     - Not fixed. The feed is unchanged, and the busy tests with fast
-       decoding on measure the result (known issues).
-     - ``perf_busy_fast``, ``perf_busy_fast_lat150``
+     - The feed was sized with ``make feed-model`` (section 5.6). A
+       construction store prepares constructions at dispatch and reuses them
+       on equal keys. At a read latency of 150 cycles the eight reads in
+       flight bound the feed below the target (known issues).
+     - ``perf_busy_fast``, ``perf_busy_fast_lat150`` (seeds 1 to 21),
+       ``make feed-model``
    * - 45
      - Jobs bound to an engine at pick time. With short fast decodes a job
        picked beside a long hit waits while the other engine takes later
        jobs, and forcing start order would reload a job at every short
        decode.
      - Major
-     - Not fixed. Binding is unchanged (a waiting job moves when the other
-       engine goes idle), and the busy tests with fast decoding on measure
-       the result (known issues).
-     - ``perf_busy_fast``, ``perf_busy_fast_lat150``, ``move_tail``
+     - Not taken. Binding a job when an engine can start it, with a copy of
+       the oldest waiting job in both engines, was modelled with
+       ``make feed-model`` and fell to 63.9% busy, because most jobs were
+       written into two slots one after the other. Binding at pick with the
+       move of a waiting job is kept (section 5.6).
+     - ``make feed-model``, ``perf_busy_fast``, ``move_tail``, ``feed_tail``
    * - 46
      - Fast decoding made the default with limits found for bitwise metrics.
        A rate-0 node of two LLRs of -100 costs 200 under the fast rule and
@@ -475,6 +493,56 @@ be wrong or a target missed, and Minor otherwise.
        its parent at each split with the node value.
      - ``scl`` testbench (forks through a node at lists 2, 4 and 8),
        ``model-test`` (the same case against a brute force)
+   * - 48
+     - The lookup of the construction store sits in the pool's pick loop. The
+       pool's pick, its E and address, the key compare against four entries,
+       the store's ready, the fetch and the pool's next largest-N pick run in
+       one cycle. It is the worst path of the search unit and the store
+       together: slack -64 ps before repair at the slow corner, 2 ps by the
+       synthesis estimate of the layout.
+     - Major
+     - The store's ready depends on its free entries alone, so the key
+       compare only forms the entry number that the dispatched job keeps. A
+       job whose key equals an entry's then waits while no entry is free.
+     - ``make synth`` (path reported), ``search`` and ``store`` testbenches
+       (pick changing after a registered lookup)
+   * - 49
+     - The feed model predicts the chosen feed below 92% in 7 of 42 busy
+       figures at the test's memory settings and at most 82.3% at a read
+       latency of 150 cycles, and the known issues did not list it.
+     - Major
+     - Listed in the known issues with the model's figures and the measured
+       ones. Fills that start ahead of a fill whose construction runs, and
+       faster slot fills, were not built (known issues).
+     - ``perf_busy_fast``, ``perf_busy_fast_lat150`` (seeds 1 to 21, both
+       orders), ``make feed-model``
+   * - 50
+     - A slot was said to be loaded N / 16 + 12 cycles after it is given. The
+       store fill adds the job handshake, its queue, the RAM read and two
+       output stages, so the last row arrives about N / 16 + 16 cycles after
+       the bind, and the model used the shorter time.
+     - Minor
+     - Section 5.6 gives the time, and the model adds the store's four
+       cycles of latency.
+     - ``store`` testbench (bind to last row), ``make feed-model``
+   * - 51
+     - Section 5.6 said that no job is dispatched while no entry is free,
+       although a job whose key hits is, and it did not say that an entry
+       under construction is not replaced, or that a waiting miss holds back
+       the other ring's job.
+     - Minor
+     - Section 5.6 gives the rules. With the fix of finding 48 no job of
+       either ring is dispatched while no entry is free, whether its key
+       equals an entry's or not.
+     - ``store`` testbench (hit with every entry held, entry under
+       construction), ``search`` testbench (PBCH miss ahead of a search hit)
+   * - 52
+     - Finding 43 said that no construction is reused, which the store no
+       longer holds.
+     - Minor
+     - Finding 43 now names the store's key of A, A', K, E, N, mode and CRC
+       kind.
+     - ``store`` testbench (A 11 and A 8 at E 108), ``search`` testbench
 
 3. Specification check
 ======================

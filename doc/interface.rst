@@ -204,8 +204,8 @@ Offset Name          Access Reset       Fields
 0x020  ERR_STATUS    W1C    0x0         [0] CPL_WR, completion write failed;
                                         [7:4] DESC, descriptor read failed on ring 3 to 0
 0x024  ERR_ADDR      RO     0x0         Address of the failed completion record write
-0x028  VERSION       RO     0x00010000  [31:16] major release, [15:0] minor release.
-                                        Reads 1.0
+0x028  VERSION       RO     0x00010001  [31:16] major release, [15:0] minor release.
+                                        Reads 1.1
 ====== ============= ====== =========== ==================================================
 
 Ring r (0 search sets, 1 PBCH, 2 UCI encode, 3 maintenance) has the registers below
@@ -732,26 +732,46 @@ expansion order (section 5.4). A PBCH result record is written when its job
 retires, and the completion follows its write response.
 
 A job is dispatched when rate recovery takes it. Rate recovery then reads the
-job's LLRs into a buffer of its own and recovers them there, before any engine
-slot is given to the job. The buffers are listed in the table below.
+job's LLRs into a buffer of its own and recovers them there, and the job's
+construction is looked up in the construction store in the same cycle, so that
+both are prepared before any engine slot is given to the job. The buffers and
+store entries are listed in the table below.
 
 ============================= ============= =============
 Item                          Large build   Small build
 ============================= ============= =============
 LLR buffers (B)               7             3
+Construction store entries    4             4
 Expanded search jobs waiting  32            32
 for dispatch, at most (the
 whole window)
 ============================= ============= =============
 
+An entry of the construction store holds every row of one decode construction
+(roles, node types, interleaver rows and the parameter row) and is keyed on A,
+A', K, E, N, the rate-matching mode and the CRC kind. A' alone is not a key,
+because the known-zero bits, and with them the roles and node types, depend on
+A. A dispatched job whose key equals that of an entry uses the entry, also
+while the entry's construction runs. Otherwise the job takes the least recently
+used free entry, and its construction starts there. An entry is free when no
+job uses it, no slot fill reads it and its construction has ended, so a
+construction is never overwritten. No job of either ring is dispatched while no
+entry is free, also when its key equals that of an entry, because the lookup is
+kept out of the dispatch decision for timing. A job uses its entry from
+dispatch until it starts or is dropped. A construction is not tied to a ring
+and always completes, so an abort never leaves a partial entry.
+
 Dispatched jobs are given engine slots in the order of dispatch, each as soon
 as a slot is free. The slot goes to an idle engine if there is one, otherwise
 to the engine with fewer occupied slots, otherwise to the engine whose decode
-is predicted to end first. The job's construction starts when it gets its slot,
-and its LLRs are written from the buffer into the slot at the same time. The
-slot is loaded when both are complete. In the small build the buffer is freed
-when the last LLR row reaches the slot. In the large build it is held until the
-engine takes the job for decoding, so that the job can move.
+is predicted to end first. When the job gets its slot, its construction rows
+are written from its store entry and its LLRs from its buffer at the same time,
+one row and 16 LLRs a cycle. The slot is loaded when both are complete, about
+N / 16 + 17 cycles after it is given once the construction and the LLRs are
+ready, of which N / 16 + 12 are rows. In
+the small build the buffer is freed when the last LLR row reaches the slot. In
+the large build it is held until the engine takes the job for decoding, so that
+the job can move.
 
 In the large build a job that waits in a loaded slot while its engine decodes
 another job moves to the other engine in any cycle in which all of the
@@ -760,15 +780,15 @@ conditions below hold.
 * The other engine decodes nothing, has no job in either slot and holds no
   result that the search unit has not taken.
 * No dispatched job is waiting for a slot or being offered to an engine, and
-  the construction queue has room for a request.
+  the construction store's fill queue has room.
 * The decoding engine's predicted rest of its decode, from N and K, is above
   128 cycles. At N 512 the prediction exceeds the full decode by about 65 to
   80 cycles, and a move costs a reload of up to about 60 cycles.
 * The job's ring is not aborting.
 
 The job leaves its slot in that cycle and is given a slot of the idle engine as
-a dispatched job would be. Its construction runs again, and its LLRs are
-written again from its buffer. At most one job moves in a cycle. A moved job is
+a dispatched job would be. Its rows are written again from its store entry, and
+its LLRs again from its buffer. At most one job moves in a cycle. A moved job is
 decoded exactly once, on the engine that takes it, and is counted there in
 ENG_BUSY, ENG_JOBS and ENG_EARLY. ENG_MOVED of the engine that it left counts
 the move. A job can move again, back, only after the engine that took it has
@@ -810,7 +830,11 @@ LLR read error of another job of the set        The error is applied in expansio
                                                 before. A moved job of the set that comes after
                                                 the failing job is decoded and its result is
                                                 discarded
-Reset                                           Every slot, buffer and move is cleared
+Abort of the ring of a job whose construction   The construction completes and the entry stays
+runs in the store                               valid. A later job with the same key, of either
+                                                ring, uses it
+Reset                                           Every slot, buffer, store entry and move is
+                                                cleared
 =============================================== ==================================================
 
 The dispatch order follows the rules below.
@@ -836,38 +860,63 @@ the failing job was dispatched first, and their hits are written. Jobs that
 come after it and are not dispatched when its result reaches the search unit
 are never dispatched (section 6.6).
 
-The feed is sized against two bounds. A slot that is freed when its decode
-ends must become ready within the decode of the engine's other slot, which is
-a single decode and can be as short as about 60 cycles for a noise-only
-N 128 candidate at P3. With the job's LLRs already in a buffer, the slot is
-ready max(T_d, N / 16 + 4) cycles after it is given, where T_d is the decode
-construction time (27 cycles at N 128, 51 at N 512). Construction is shared,
-so a slot given while the other engine's construction runs waits for it too
-(up to about 102 cycles at N 512), and one given behind an encode construction
-waits up to 127 cycles more. Rate recovery, in turn, must keep up with the mean
-rate of both engines. A buffer is held for L + ceil(E / 16) + N / 16 + 10
-cycles at a read latency of L cycles, so F feed buffers give one job every
-(L + ceil(E / 16) + N / 16 + 10) / F cycles, as long as the eight read bursts
-of the AXI master allow F reads in flight. F is B less the buffers held by
-jobs waiting in loaded slots in the large build, one beside each decoding
-engine, so F is five in the large build and three in the small build.
-At L of 150 and F of five that is one job every 35
-cycles at E 108 and 38 at E 216, and one every about 55 at E 432, where a read
-takes two bursts and four reads fill the eight. Two engines need one job every
-about 65 cycles while both decode noise-only N 128 candidates (about 130
-cycles each) and one every about 110 cycles over the P3 mix. A third slot per
-engine would hold 7,168 bits of roles, interleaver and channel LLRs, 14,336
-bits in the large build, and would still need at least three buffers of
-4,096 bits in rate recovery to keep three reads in flight at L of 150, so five
-buffers (20,480 bits against 26,624) were chosen for the feed. In the large
-build a buffer is also held from the end of its read-out until its job starts,
-so that a waiting job can move, which takes one buffer beside each decoding
-engine and up to two per engine while an engine waits to start. The large
-build therefore has seven buffers (28,672 bits). Five and six were compared
-with the busy tests of ``make regress`` (``perf_busy`` and
-``perf_busy_lat150``, seeds 2 to 21) at a move limit of 64 cycles. Five missed
-92% in 21 of 80 figures. Six missed it once (91.9%), and its
-aggregation-level figures were about 4 points below those of seven.
+The feed is sized with the schedule model of ``make feed-model``. It runs the
+mix of the busy test (48 candidates at A 40, a third each at N 128, 256 and 512,
+six hiding a DCI, at the P3 point with early exit) through a cycle model of the
+LLR reads, the buffers, construction, slot fills and both engines, with decode
+times from the reference model's fast rule on the engine's schedule. On seed 1
+it gives the release 1.0 busy figures under the fast rule within 1.5 to 2.3
+points, on the high side. Two engines then ask for one job every 47 cycles on
+average, and every 17 to 47 cycles in runs of noise-only candidates. The rate of
+each resource of the feed is given in the table below, in cycles per job of the
+mix.
+
+=============================================== ===============
+Resource                                        Cycles per job
+=============================================== ===============
+Construction without the store (release 1.0)    37.7
+Construction with the store (3 in 48 jobs)      2.4
+LLR reads, memory of the test (70% beat rate)   23.8
+LLR reads, read latency 150, eight in flight    38.9
+Buffer read-out into a slot                     22.7
+Store rows into a slot                          30.7
+=============================================== ===============
+
+Construction bounded the feed of release 1.0, and the store removes that bound
+whenever jobs repeat their A and E, as the candidates of one search set do. The
+model compared the variants below over seeds 1 to 21 in both orders, 42 busy
+figures each, at the test's memory settings. The store with the binding and the
+move of release 1.0 was chosen, because binding a job when an engine can start
+it, with a copy of the oldest waiting job in each engine, loaded most jobs twice.
+
+============================================= ============ ============= ============
+Variant                                       Lowest busy  Mean busy     Below 92%
+============================================= ============ ============= ============
+Release 1.0                                   82.3%        88.5%         37
+Store, binding and move of release 1.0        86.8%        92.6%         7
+Store, copies in both engines, start on the   63.9%        70.2%         42
+first free engine
+Store, release 1.0 binding without the move   77.1%        89.0%         28
+Store and move, 32 LLRs a cycle into slots    87.1%        94.0%         4
+Store and move, 32 LLRs a cycle, 9 buffers    89.4%        93.4%         3
+============================================= ============ ============= ============
+
+With copies in both engines, only 2 to 5 of about 94 fills a run wrote both
+slots at once, because the engines seldom free a slot in the same cycle. Most
+jobs were therefore written into two slots one after the other, at 30.7 cycles
+each, and the fills could not keep up. Without the move the tail grew from 1.0%
+to 5.7% of the window. At a read latency of 150 cycles the eight reads in flight
+give one job every 38.9 cycles, fewer than noise-only runs ask for, and the best
+variant reached 82.3%. The busy target cannot be met there with eight reads in
+flight.
+
+Seven buffers are kept from release 1.0. A buffer is held from its dispatch
+until its job starts in the large build, so that a waiting job can move, which
+takes one buffer beside each decoding engine. Four store entries hold the
+constructions of the jobs that wait with their buffers when the jobs of a set
+use up to four distinct pairs of A and E. A set with more distinct pairs waits
+for an entry to free, and then prepares one construction at a time as release
+1.0 did.
 
 A UCI descriptor becomes one encode job (section 7). The block encodes one or two
 code blocks and writes the coded bits, and the completion follows the last write

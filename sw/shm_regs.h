@@ -94,7 +94,7 @@
 
 #define SHM_REG_VERSION                     0x028u
 #define SHM_REG_VERSION_ACCESS              SHM_ACCESS_RO
-#define SHM_REG_VERSION_RESET               0x00010000u
+#define SHM_REG_VERSION_RESET               0x00010001u
 #define SHM_VERSION_MAJOR_RELEASE_SHIFT     16u
 #define SHM_VERSION_MAJOR_RELEASE_MASK      0xFFFF0000u
 #define SHM_VERSION_MINOR_RELEASE_SHIFT     0u

@@ -20,7 +20,7 @@ PNR_SOURCES := $(wildcard rtl/*/*.sv) $(wildcard rtl/*/*.f) rtl/shm_top.f syn/co
 # would shrink them shorten their critical paths or remove a feature. The
 # engine is laid out at the small build's size, engine 0 with its sort and CRC
 # units and its 24 register-file macros.
-PNR_LAYOUTS ?= regs dma cons rrec search enc scl
+PNR_LAYOUTS ?= regs dma cons store rrec search enc scl
 
 PNR_TOP_regs   := shm_regs
 PNR_CFG_regs   := shm_pkg::SHM_CFG_LARGE
@@ -30,6 +30,10 @@ PNR_CFG_dma    := shm_pkg::SHM_CFG_LARGE
 
 PNR_TOP_cons   := shm_cons
 PNR_CFG_cons   := shm_pkg::SHM_CFG_LARGE
+
+PNR_TOP_store  := shm_cons_store
+PNR_CFG_store  := shm_pkg::SHM_CFG_LARGE
+PNR_MACROS_store := fakeregfile_128x64
 
 PNR_TOP_rrec   := shm_rrec
 PNR_CFG_rrec   := shm_pkg::SHM_CFG_LARGE

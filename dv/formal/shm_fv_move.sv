@@ -18,10 +18,12 @@ module shm_fv_move
     input logic [SHM_WIN_W-1:0]       pbch_tag_i,
     input logic [SHM_RINGS-1:0][1:0]  ring_prio_i,
     input logic [SHM_RINGS-1:0]       abort_i,
-    // rate recovery and construction
+    // rate recovery and construction store
     input logic                       rrec_req_ready_i,
     input logic                       rrec_bind_ready_i,
-    input logic                       cons_req_ready_i,
+    input logic                       look_ready_i,
+    input logic [SHM_ENTRY_W-1:0]     look_entry_i,
+    input logic                       fill_end_i,
     // engines
     input logic [1:0]                 accept_i,
     input logic [1:0][1:0]            load_i,
@@ -53,7 +55,8 @@ module shm_fv_move
       write_bursts:  8,
       reorder_depth: 32,
       ring_jobs:     4,
-      llr_buffers:   3
+      llr_buffers:   3,
+      cons_entries:  4
   };
 
   localparam int unsigned NE      = CFG.num_engines;
@@ -61,6 +64,9 @@ module shm_fv_move
   // shortest predicted rest of a decode that a waiting job leaves behind
   localparam int unsigned MoveMin = 128;
   localparam int unsigned Tags    = 1 << SHM_WIN_W;
+  localparam int unsigned Entries = 1 << SHM_ENTRY_W;
+  // fills that the store's queue holds
+  localparam int unsigned FillDepth = 4;
 
   typedef logic [SHM_WIN_W-1:0] tag_t;
   typedef logic [SHM_RING_W-1:0] ring_t;
@@ -83,8 +89,15 @@ module shm_fv_move
   logic            job_ready     [NE];
   shm_slot_job_t   job           [NE];
   shm_eng_status_t eng_status    [NE];
-  logic            cons_req_valid;
-  shm_cons_req_t   cons_req;
+  logic            look_valid;
+  shm_cons_key_t   look_key;
+  ring_t           look_ring;
+  logic [3:0]      unref_valid;
+  logic [3:0][SHM_ENTRY_W-1:0] unref_entry;
+  logic            fill_valid;
+  logic            fill_ready;
+  shm_store_fill_t fill;
+  logic            fill_done;
   logic            rrec_req_valid;
   shm_rrec_req_t   rrec_req;
   logic            rrec_bind_valid;
@@ -129,9 +142,17 @@ module shm_fv_move
       .job_ready_i      (job_ready),
       .job_o            (job),
       .eng_status_i     (eng_status),
-      .cons_req_valid_o (cons_req_valid),
-      .cons_req_ready_i (cons_req_ready_i),
-      .cons_req_o       (cons_req),
+      .look_valid_o     (look_valid),
+      .look_ready_i     (look_ready_i),
+      .look_key_o       (look_key),
+      .look_ring_o      (look_ring),
+      .look_entry_i     (look_entry_i),
+      .unref_valid_o    (unref_valid),
+      .unref_entry_o    (unref_entry),
+      .fill_valid_o     (fill_valid),
+      .fill_ready_i     (fill_ready),
+      .fill_o           (fill),
+      .fill_done_i      (fill_done),
       .rrec_req_valid_o (rrec_req_valid),
       .rrec_req_ready_i (rrec_req_ready_i),
       .rrec_req_o       (rrec_req),
@@ -143,6 +164,37 @@ module shm_fv_move
       .eng_move_o       (eng_move),
       .busy_o           (busy)
   );
+
+  // ===========================================================================
+  // Construction store
+  // ===========================================================================
+
+  // The store queues up to four fills and ends the oldest one when
+  // fill_end_i says so. A lookup may return any entry, and the model counts
+  // the references of each.
+  logic [2:0] fills_q;
+  logic [3:0] refs_q [Entries];
+
+  assign fill_ready = fills_q < 3'(FillDepth);
+  assign fill_done  = fill_end_i && (fills_q != '0);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fills_q <= '0;
+      for (int x = 0; x < Entries; x++) refs_q[x] <= '0;
+    end else begin
+      fills_q <= fills_q + 3'(fill_valid && fill_ready) - 3'(fill_done);
+      for (int x = 0; x < Entries; x++) begin
+        logic [3:0] back;
+        back = '0;
+        for (int u = 0; u < 4; u++) begin
+          back += 4'(unref_valid[u] && (unref_entry[u] == SHM_ENTRY_W'(x)));
+        end
+        refs_q[x] <= refs_q[x] + 4'(look_valid && look_ready_i && (look_entry_i == SHM_ENTRY_W'(x)))
+            - back;
+      end
+    end
+  end
 
   // ===========================================================================
   // Engines
@@ -399,18 +451,19 @@ module shm_fv_move
     if (!first_q) assume (watch_i == watch_q);
   end
 
-  logic  fetch_watch;
-  ring_t watch_ring_q;
-  logic  launched_q;
-  logic  held_q;
-  logic  started_q;
-  logic  left_q;
-  logic  left_engine_q;
-  logic  watch_move;
-  logic  watch_move_from;
-  logic  watch_start;
-  logic  watch_start_engine;
-  logic  live;
+  logic                   fetch_watch;
+  ring_t                  watch_ring_q;
+  logic [SHM_ENTRY_W-1:0] watch_entry_q;
+  logic                   launched_q;
+  logic                   held_q;
+  logic                   started_q;
+  logic                   left_q;
+  logic                   left_engine_q;
+  logic                   watch_move;
+  logic                   watch_move_from;
+  logic                   watch_start;
+  logic                   watch_start_engine;
+  logic                   live;
 
   assign fetch_watch = (pick_take && pick_tag_i == watch) || (pbch_ready && pbch_tag_i == watch);
 
@@ -437,6 +490,7 @@ module shm_fv_move
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       watch_ring_q  <= '0;
+      watch_entry_q <= '0;
       launched_q    <= 1'b0;
       held_q        <= 1'b0;
       started_q     <= 1'b0;
@@ -444,9 +498,10 @@ module shm_fv_move
       left_engine_q <= 1'b0;
     end else begin
       if (fetch_watch) begin
-        watch_ring_q <= pbch_ready ? ring_t'(SHM_RING_PBCH) : ring_t'(SHM_RING_SEARCH);
-        started_q    <= 1'b0;
-        left_q       <= 1'b0;
+        watch_ring_q  <= pbch_ready ? ring_t'(SHM_RING_PBCH) : ring_t'(SHM_RING_SEARCH);
+        watch_entry_q <= look_entry_i;
+        started_q     <= 1'b0;
+        left_q        <= 1'b0;
       end
       if (launch_valid && launch_tag == watch) begin
         launched_q <= 1'b1;
@@ -545,6 +600,26 @@ module shm_fv_move
     end
   end
 
+  // Store references held by the jobs in the dispatch, by entry: waiting,
+  // in the job register, or in a slot that has not started.
+  logic [3:0] holders [Entries];
+
+  always_comb begin
+    for (int x = 0; x < Entries; x++) begin
+      holders[x] = '0;
+      for (int b = 0; b < Buffers; b++) begin
+        holders[x] += 4'(u_dut.wait_valid_q[b] && (u_dut.wait_entry_q[b] == SHM_ENTRY_W'(x)));
+      end
+      holders[x] += 4'(u_dut.out_valid_q && (u_dut.out_entry_q == SHM_ENTRY_W'(x)));
+      for (int e = 0; e < NE; e++) begin
+        for (int s = 0; s < SHM_SLOTS; s++) begin
+          holders[x] += 4'(u_dut.busy_q[e][s] && !u_dut.started_q[e][s]
+                           && (u_dut.slot_entry_q[e][s] == SHM_ENTRY_W'(x)));
+        end
+      end
+    end
+  end
+
   // the job of a move, as the next cycle must show it
   logic move_q;
   logic move_to_q;
@@ -596,6 +671,16 @@ module shm_fv_move
       if (move_q) begin
         move_lands : assert (job_valid[move_to_q] && job[move_to_q].slot == move_slot_q
                              && job[move_to_q].job.tag == move_tag_q);
+      end
+
+      // every fetched job holds one store reference until it starts or is
+      // dropped, and its fills name the entry that it looked up
+      for (int x = 0; x < Entries; x++) begin
+        assert (refs_q[x] == holders[x]);
+      end
+      fill_fits : assert (!fill_valid || fill_ready);
+      if (fill_valid && held_q && u_dut.out_q.job.tag == watch) begin
+        fill_of_lookup : assert (fill.entry == watch_entry_q);
       end
     end
   end
@@ -666,6 +751,28 @@ module shm_fv_move
         end
       end
 
+      // starts as the dispatch records them, one cycle behind the engine
+      for (int e = 0; e < NE; e++) begin
+        for (int s = 0; s < SHM_SLOTS; s++) begin
+          if (eng_occ_q[e][s] && eng_active_q[e] && eng_act_slot_q[e] == s[0]) begin
+            assert (u_dut.started_q[e][s] != eng_taken_q[e][s]);
+          end else if (eng_occ_q[e][s]) begin
+            assert (!u_dut.started_q[e][s] && !eng_taken_q[e][s]);
+          end
+          if (eng_taken_q[e][s]) assert (u_dut.busy_q[e][s] && !u_dut.started_q[e][s]);
+          // a slot that the engine left and that was not killed holds a result
+          if (u_dut.busy_q[e][s] && !eng_occ_q[e][s] && !u_dut.killed_q[e][s]) begin
+            assert (u_dut.started_q[e][s] || eng_taken_q[e][s]);
+          end
+        end
+        assert (!eng_taken_q[e][0] || !eng_taken_q[e][1]);
+      end
+
+      // fills, as the store and the dispatch count them
+      assert (fills_q <= 3'(FillDepth));
+      if (u_dut.out_valid_q) assert (fills_q < 3'(FillDepth));
+      assert (32'(u_dut.fills_q) == 32'(fills_q));
+
       // dispatch records
       for (int e = 0; e < NE; e++) begin
         for (int s = 0; s < SHM_SLOTS; s++) begin
@@ -712,7 +819,8 @@ module shm_fv_move
       end
       for (int b = 0; b < Buffers; b++) begin
         if (u_dut.wait_valid_q[b] && !u_dut.wait_drop_q[b] && u_dut.wait_job_q[b].tag == watch) begin
-          assert (!started_q && !left_q && !held_q && u_dut.wait_job_q[b].ring == watch_ring_q);
+          assert (!started_q && !left_q && !held_q && u_dut.wait_job_q[b].ring == watch_ring_q
+                  && u_dut.wait_entry_q[b] == watch_entry_q);
         end
       end
       if (u_dut.out_valid_q && u_dut.out_q.job.tag == watch) begin
@@ -720,11 +828,14 @@ module shm_fv_move
         if (left_q) assert (left_engine_q != u_dut.out_engine_q);
       end
       if (held_q) begin
-        if (u_dut.out_valid_q && u_dut.out_q.job.tag == watch) assert (u_dut.out_q.job.ring == watch_ring_q);
+        if (u_dut.out_valid_q && u_dut.out_q.job.tag == watch) begin
+          assert (u_dut.out_q.job.ring == watch_ring_q && u_dut.out_entry_q == watch_entry_q);
+        end
         for (int e = 0; e < NE; e++) begin
           for (int s = 0; s < SHM_SLOTS; s++) begin
             if (u_dut.busy_q[e][s] && u_dut.slot_tag_q[e][s] == watch) begin
-              assert (u_dut.slot_ring_q[e][s] == watch_ring_q);
+              assert (u_dut.slot_ring_q[e][s] == watch_ring_q
+                      && u_dut.slot_entry_q[e][s] == watch_entry_q);
             end
           end
         end
@@ -748,6 +859,8 @@ module shm_fv_move
       cover (watch_move && left_q);
       // a moved job returns its LLR error from the engine that took it
       cover (watch_start && left_q && fail[watch_start_engine]);
+      // a moved job is filled again from its entry
+      cover (fill_valid && left_q && u_dut.out_q.job.tag == watch);
     end
   end
 

@@ -5,3 +5,4 @@ rtl/cons/shm_cons_ilv.sv
 rtl/cons/shm_cons_role.sv
 rtl/cons/shm_cons_node.sv
 rtl/cons/shm_cons.sv
+rtl/cons/shm_cons_store.sv

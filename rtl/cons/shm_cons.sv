@@ -1,6 +1,6 @@
 // =============================================================================
 // shm_cons.sv
-// Code construction for decode slots and the encoder
+// Code construction for the construction store and the encoder
 // =============================================================================
 
 module shm_cons
@@ -20,7 +20,7 @@ module shm_cons
     output logic                          enc_req_ready_o,
     input  shm_cons_req_t                 enc_req_i,
     output logic                          wr_valid_o,
-    output shm_cons_wr_t                  wr_o
+    output shm_cons_row_t                 wr_o
 );
 
   localparam int unsigned PadBits = SHM_CONS_ILV_ROWS * SHM_ROW_LLRS;
@@ -93,7 +93,7 @@ module shm_cons
 
   // The scans take the request fields from req_q, one cycle after start.
   // Interleaver rows, the CRC initial value and the parameter row belong to
-  // decode slots only.
+  // decode constructions only.
   assign start           = take_dec;
   assign scan_start      = take_dec || take_enc;
 
@@ -378,13 +378,12 @@ module shm_cons
   // Output rows
   // ===========================================================================
 
-  shm_cons_wr_t row;
+  shm_cons_row_t row;
   logic         row_valid;
 
   always_comb begin
     row        = '0;
-    row.engine = req_q.engine;
-    row.slot   = req_q.slot;
+    row.entry  = req_q.entry;
     row.encode = req_q.encode;
     row_valid  = 1'b1;
     if (ilv_valid) begin
@@ -433,8 +432,9 @@ module shm_cons
   // ===========================================================================
 
   // A construction always runs to its last row, also for an aborted ring,
-  // because the slot and the encoder count on whole tables, so the abort
-  // only needs to be seen through busy.
+  // because the store and the encoder count on whole tables, so the abort
+  // only needs to be seen through busy. Decode constructions fill store
+  // entries that no ring owns, so only encode constructions show busy.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SHM_RINGS-1:0] abort_unused;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -443,10 +443,10 @@ module shm_cons
 
   always_comb begin
     busy_o = '0;
-    if (state_q != StIdle) begin
+    if (state_q != StIdle && req_q.encode) begin
       busy_o[req_q.ring] = 1'b1;
     end
-    if (wr_valid_o) begin
+    if (wr_valid_o && wr_o.encode) begin
       busy_o[wr_ring_q] = 1'b1;
     end
   end

@@ -25,7 +25,7 @@ module shm_enc
     input  logic                            cons_req_ready_i,
     output shm_cons_req_t                   cons_req_o,
     input  logic                            cons_wr_valid_i,
-    input  shm_cons_wr_t                    cons_wr_i,
+    input  shm_cons_row_t                   cons_wr_i,
     output logic                            coded_wr_req_valid_o,
     input  logic                            coded_wr_req_ready_i,
     output shm_dma_wr_req_t                 coded_wr_req_o,

@@ -13,7 +13,7 @@ module shm_enc_ugen
     input  logic                              flush_i,
     input  logic                              row_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  shm_cons_wr_t                      row_i,
+    input  shm_cons_row_t                     row_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                              row_last_o,
     input  logic                              start_i,

@@ -21,6 +21,7 @@ package shm_pkg;
     int unsigned reorder_depth;
     int unsigned ring_jobs;
     int unsigned llr_buffers;
+    int unsigned cons_entries;
   } shm_cfg_t;
 
   localparam shm_cfg_t SHM_CFG_LARGE = '{
@@ -34,7 +35,8 @@ package shm_pkg;
       write_bursts:  8,
       reorder_depth: 32,
       ring_jobs:     4,
-      llr_buffers:   7
+      llr_buffers:   7,
+      cons_entries:  4
   };
 
   localparam shm_cfg_t SHM_CFG_SMALL = '{
@@ -48,7 +50,8 @@ package shm_pkg;
       write_bursts:  8,
       reorder_depth: 32,
       ring_jobs:     4,
-      llr_buffers:   3
+      llr_buffers:   3,
+      cons_entries:  4
   };
 
   // ===========================================================================
@@ -58,6 +61,7 @@ package shm_pkg;
   localparam int unsigned SHM_MAX_ENGINES = 2;
   localparam int unsigned SHM_ENG_W       = 1;
   localparam int unsigned SHM_SLOTS       = 2;
+  localparam int unsigned SHM_ENTRY_W     = 2;    // construction store entry, up to 4
   localparam int unsigned SHM_PATHS       = 8;
 
   localparam int unsigned SHM_ADDR_W      = 32;
@@ -306,10 +310,11 @@ package shm_pkg;
   // Slot preparation
   // ===========================================================================
 
+  // Construction request. A decode construction is written into an entry
+  // of the construction store, an encode construction into the encoder.
   typedef struct packed {
     logic [SHM_RING_W-1:0]  ring;
-    logic [SHM_ENG_W-1:0]   engine;
-    logic                   slot;
+    logic [SHM_ENTRY_W-1:0] entry;
     logic                   encode;
     logic                   ilv_en;
     logic [SHM_ENC_K_W-1:0] k;
@@ -334,6 +339,16 @@ package shm_pkg;
   // of its 16 leaves: j 0 to 7 the pairs, 8 to 11 the nodes of four, 12 and
   // 13 those of eight, 14 the node of sixteen. Entry 15 bits 4:2 are zero.
   typedef struct packed {
+    logic [SHM_ENTRY_W-1:0]                      entry;
+    logic                                        encode;
+    shm_cons_kind_e                              kind;
+    logic [SHM_ROW_W-1:0]                        row;
+    logic [SHM_ROW_LLRS-1:0][7:0]                data;
+    logic                                        last;
+  } shm_cons_row_t;
+
+  // construction row from the store into a slot, in the format above
+  typedef struct packed {
     logic [SHM_ENG_W-1:0]                        engine;
     logic                                        slot;
     logic                                        encode;
@@ -342,6 +357,25 @@ package shm_pkg;
     logic [SHM_ROW_LLRS-1:0][7:0]                data;
     logic                                        last;
   } shm_cons_wr_t;
+
+  // Construction of a dispatched job, the key of the store. It holds A as
+  // well as A', because the known-zero bits and the node types depend on A.
+  typedef struct packed {
+    logic [SHM_DEC_K_W-1:0] k;
+    logic [SHM_E_W-1:0]     e;
+    logic [SHM_N_LOG_W-1:0] n_log;
+    shm_rm_mode_e           rm_mode;
+    logic [SHM_A_W-1:0]     a;
+    logic [SHM_A_W-1:0]     a_pad;
+    logic                   crc_dci;
+  } shm_cons_key_t;
+
+  // write of a store entry into a slot
+  typedef struct packed {
+    logic [SHM_ENTRY_W-1:0] entry;
+    logic [SHM_ENG_W-1:0]   engine;
+    logic                   slot;
+  } shm_store_fill_t;
 
   // LLR prefetch of a dispatched job, ahead of its slot
   typedef struct packed {

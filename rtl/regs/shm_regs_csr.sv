@@ -48,7 +48,7 @@ module shm_regs_csr
 
   localparam int unsigned NE = CFG.num_engines;
   localparam logic [31:0] BlockId = 32'h5348_4D53;
-  localparam logic [31:0] VersionWord = {16'd1, 16'd0};
+  localparam logic [31:0] VersionWord = {16'd1, 16'd1};
   localparam logic [31:0] BuildWord = {
     12'h0, 4'(CFG.num_paths), 8'(CFG.fg_per_path), 4'h0, 4'(CFG.num_engines)
   };

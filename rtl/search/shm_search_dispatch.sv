@@ -1,6 +1,6 @@
 // =============================================================================
 // shm_search_dispatch.sv
-// Engine slot choice and slot preparation requests
+// Engine slot choice, construction lookup and slot fills
 // =============================================================================
 
 module shm_search_dispatch
@@ -29,9 +29,17 @@ module shm_search_dispatch
     input  logic                                 job_ready_i      [CFG.num_engines],
     output shm_slot_job_t                        job_o            [CFG.num_engines],
     input  shm_eng_status_t                      eng_status_i     [CFG.num_engines],
-    output logic                                 cons_req_valid_o,
-    input  logic                                 cons_req_ready_i,
-    output shm_cons_req_t                        cons_req_o,
+    output logic                                 look_valid_o,
+    input  logic                                 look_ready_i,
+    output shm_cons_key_t                        look_key_o,
+    output logic            [SHM_RING_W-1:0]     look_ring_o,
+    input  logic            [SHM_ENTRY_W-1:0]    look_entry_i,
+    output logic            [3:0]                unref_valid_o,
+    output logic            [3:0][SHM_ENTRY_W-1:0] unref_entry_o,
+    output logic                                 fill_valid_o,
+    input  logic                                 fill_ready_i,
+    output shm_store_fill_t                      fill_o,
+    input  logic                                 fill_done_i,
     output logic                                 rrec_req_valid_o,
     input  logic                                 rrec_req_ready_i,
     output shm_rrec_req_t                        rrec_req_o,
@@ -46,7 +54,9 @@ module shm_search_dispatch
 
   localparam int unsigned NE = CFG.num_engines;
   localparam int unsigned Tags = 1 << SHM_WIN_W;
-  localparam int unsigned ReqDepth = 4;
+  // Store fills issued and not yet ended: the store's queue, the running
+  // fill and the one whose last rows are still in its output stages.
+  localparam int unsigned FillsOut = 8;
   // Shortest predicted rest of a decode that a waiting job leaves behind. The
   // prediction runs up to about 80 cycles over a full decode, and a move
   // costs a reload of up to about 60, so a smaller limit would move jobs in
@@ -66,29 +76,33 @@ module shm_search_dispatch
   // row, so no row of the aborted job reaches the next one. The job's window
   // tag is released in the same cycle, one slot a cycle.
 
-  logic          [ SHM_SLOTS-1:0] busy_q       [NE];
-  logic          [ SHM_SLOTS-1:0] killed_q     [NE];
-  logic          [ SHM_SLOTS-1:0] answered     [NE];
-  logic          [ SHM_SLOTS-1:0] dropped      [NE];
-  logic          [SHM_RING_W-1:0] slot_ring_q  [NE] [SHM_SLOTS];
-  logic          [ SHM_WIN_W-1:0] slot_tag_q   [NE] [SHM_SLOTS];
-  logic          [ SHM_SLOTS-1:0] free         [NE];
-  logic          [           1:0] free_cnt     [NE];
-  logic          [        NE-1:0] idle;
-  logic          [        NE-1:0] usable;
-  logic          [      Tags-1:0] slot_of_q;
+  logic          [  SHM_SLOTS-1:0] busy_q        [NE];
+  logic          [  SHM_SLOTS-1:0] killed_q      [NE];
+  logic          [  SHM_SLOTS-1:0] answered      [NE];
+  logic          [  SHM_SLOTS-1:0] dropped       [NE];
+  logic          [ SHM_RING_W-1:0] slot_ring_q   [NE] [SHM_SLOTS];
+  logic          [  SHM_WIN_W-1:0] slot_tag_q    [NE] [SHM_SLOTS];
+  logic          [SHM_ENTRY_W-1:0] slot_entry_q  [NE] [SHM_SLOTS];
+  logic          [  SHM_SLOTS-1:0] started_q     [NE];
+  logic          [  SHM_SLOTS-1:0] free          [NE];
+  logic          [            1:0] free_cnt      [NE];
+  logic          [         NE-1:0] idle;
+  logic          [         NE-1:0] usable;
+  logic          [       Tags-1:0] slot_of_q;
 
-  logic                           out_valid_q;
-  logic          [ SHM_ENG_W-1:0] out_engine_q;
-  shm_slot_job_t                  out_q;
-  logic                           sent;
-  logic                           drop;
-  logic          [ SHM_ENG_W-1:0] drop_engine;
-  logic                           drop_slot;
-  logic                           move;
-  logic          [ SHM_ENG_W-1:0] move_from;
-  logic                           move_slot;
-  shm_dec_job_t                   move_job;
+  logic                            out_valid_q;
+  logic          [  SHM_ENG_W-1:0] out_engine_q;
+  logic          [SHM_ENTRY_W-1:0] out_entry_q;
+  shm_slot_job_t                   out_q;
+  logic                            sent;
+  logic                            drop;
+  logic          [  SHM_ENG_W-1:0] drop_engine;
+  logic                            drop_slot;
+  logic                            move;
+  logic          [  SHM_ENG_W-1:0] move_from;
+  logic                            move_slot;
+  shm_dec_job_t                    move_job;
+  logic          [SHM_ENTRY_W-1:0] move_entry;
 
   always_comb begin
     sent = 1'b0;
@@ -132,19 +146,27 @@ module shm_search_dispatch
 
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        busy_q[e]   <= '0;
-        killed_q[e] <= '0;
+        busy_q[e]    <= '0;
+        killed_q[e]  <= '0;
+        started_q[e] <= '0;
         for (int s = 0; s < SHM_SLOTS; s++) begin
-          slot_ring_q[e][s] <= '0;
-          slot_tag_q[e][s]  <= '0;
+          slot_ring_q[e][s]  <= '0;
+          slot_tag_q[e][s]   <= '0;
+          slot_entry_q[e][s] <= '0;
         end
       end else begin
         for (int s = 0; s < SHM_SLOTS; s++) begin
           if (sent && (out_engine_q == SHM_ENG_W'(e)) && (out_q.slot == s[0])) begin
-            busy_q[e][s]      <= 1'b1;
-            killed_q[e][s]    <= 1'b0;
-            slot_ring_q[e][s] <= out_q.job.ring;
-            slot_tag_q[e][s]  <= out_q.job.tag;
+            started_q[e][s] <= 1'b0;
+          end else if (eng_status_i[e].taken[s]) begin
+            started_q[e][s] <= 1'b1;
+          end
+          if (sent && (out_engine_q == SHM_ENG_W'(e)) && (out_q.slot == s[0])) begin
+            busy_q[e][s]       <= 1'b1;
+            killed_q[e][s]     <= 1'b0;
+            slot_ring_q[e][s]  <= out_q.job.ring;
+            slot_tag_q[e][s]   <= out_q.job.tag;
+            slot_entry_q[e][s] <= out_entry_q;
           end else if (answered[e][s]) begin
             busy_q[e][s]   <= 1'b0;
             killed_q[e][s] <= 1'b0;
@@ -219,10 +241,12 @@ module shm_search_dispatch
   // Prefetch
   // ===========================================================================
 
-  // A job is dispatched when rate recovery takes its prefetch request. The
-  // request is raised only while rate recovery is ready, so it is taken in
-  // the cycle in which the job is chosen and never waits on the port, where
-  // an LLR error or an abort could make it stale.
+  // A job is dispatched when rate recovery takes its prefetch request and
+  // the construction store takes its lookup. Both are raised only while
+  // rate recovery is ready, and the lookup is taken only while the store
+  // is ready, so the job is taken in the cycle in which it is chosen and
+  // never waits on a port, where an LLR error or an abort could make it
+  // stale. The job holds the store entry that the lookup returns.
 
   localparam int unsigned Buffers = CFG.llr_buffers;
 
@@ -236,17 +260,19 @@ module shm_search_dispatch
   shm_dec_job_t               fetch_job;
 
   // prefetched jobs in dispatch order, waiting for a slot
-  shm_dec_job_t               wait_job_q   [Buffers];
-  logic         [Buffers-1:0] wait_valid_q;
-  logic         [Buffers-1:0] wait_drop_q;
-  logic         [Buffers-1:0] wait_head_q;
-  logic         [Buffers-1:0] wait_tail_q;
-  shm_dec_job_t               head_job;
-  logic                       head_valid;
-  logic                       head_drop;
-  logic                       head_live;
-  logic                       discard;
-  logic                       launch;
+  shm_dec_job_t                   wait_job_q    [Buffers];
+  logic         [SHM_ENTRY_W-1:0] wait_entry_q  [Buffers];
+  logic         [    Buffers-1:0] wait_valid_q;
+  logic         [    Buffers-1:0] wait_drop_q;
+  logic         [    Buffers-1:0] wait_head_q;
+  logic         [    Buffers-1:0] wait_tail_q;
+  shm_dec_job_t                   head_job;
+  logic         [SHM_ENTRY_W-1:0] head_entry;
+  logic                           head_valid;
+  logic                           head_drop;
+  logic                           head_live;
+  logic                           discard;
+  logic                           launch;
 
   assign search_go = pick_valid_i;
   assign pbch_go   = pbch_valid_i && !abort_i[SHM_RING_PBCH];
@@ -263,7 +289,8 @@ module shm_search_dispatch
   assign take_pbch        = pbch_go && (!search_go || prefer_pbch);
   assign fetch_job        = take_pbch ? pbch_job_i : pick_job_i;
   assign fetch_ok         = (search_go || pbch_go) && ((wait_valid_q & wait_tail_q) == '0);
-  assign fetch            = fetch_ok && rrec_req_ready_i;
+  assign look_valid_o     = fetch_ok && rrec_req_ready_i;
+  assign fetch            = look_valid_o && look_ready_i;
 
   assign rrec_req_valid_o = fetch;
   assign pick_take_o      = fetch && !take_pbch;
@@ -278,15 +305,30 @@ module shm_search_dispatch
     rrec_req_o.rm_mode  = fetch_job.rm_mode;
   end
 
+  always_comb begin
+    look_key_o         = '0;
+    look_key_o.k       = fetch_job.k;
+    look_key_o.e       = fetch_job.e;
+    look_key_o.n_log   = fetch_job.n_log;
+    look_key_o.rm_mode = fetch_job.rm_mode;
+    look_key_o.a       = fetch_job.a;
+    look_key_o.a_pad   = fetch_job.a_pad;
+    look_key_o.crc_dci = !fetch_job.pbch;
+  end
+
+  assign look_ring_o = fetch_job.ring;
+
   // An unbound job of an aborting ring is dropped in every cycle of the
   // abort, as rate recovery drops it. A dropped job leaves from the head,
   // one a cycle, without a bind. Head and tail are one-hot, because the
   // queue has as many entries as there are LLR buffers.
   always_comb begin
-    head_job = wait_job_q[0];
+    head_job   = wait_job_q[0];
+    head_entry = wait_entry_q[0];
     for (int b = 1; b < Buffers; b++) begin
       if (wait_head_q[b]) begin
-        head_job = wait_job_q[b];
+        head_job   = wait_job_q[b];
+        head_entry = wait_entry_q[b];
       end
     end
   end
@@ -329,7 +371,8 @@ module shm_search_dispatch
   always_ff @(posedge clk) begin
     for (int b = 0; b < Buffers; b++) begin
       if (fetch && wait_tail_q[b]) begin
-        wait_job_q[b] <= fetch_job;
+        wait_job_q[b]   <= fetch_job;
+        wait_entry_q[b] <= look_entry_i;
       end
     end
   end
@@ -341,11 +384,14 @@ module shm_search_dispatch
   // The oldest prefetched job takes a slot when one is free. The bind names
   // the slot to rate recovery in that cycle, and the job is offered to the
   // engine in the next. The bind is raised only while rate recovery is
-  // ready, so that it is never held into a cycle of an abort.
+  // ready, so that it is never held into a cycle of an abort. The store's
+  // fill queue must have room too, because the fill is pushed when the
+  // engine takes the job and cannot wait.
 
-  logic cons_full;
+  logic fill_full;
 
-  assign launch = head_live && !out_valid_q && pick_any && !cons_full && rrec_bind_ready_i;
+  assign fill_full = !fill_ready_i;
+  assign launch    = head_live && !out_valid_q && pick_any && !fill_full && rrec_bind_ready_i;
 
   assign rrec_bind_valid_o = launch;
   assign rrec_bind_o.engine = pick_engine;
@@ -368,11 +414,13 @@ module shm_search_dispatch
 
   always_ff @(posedge clk) begin
     if (launch) begin
-      out_q.slot <= pick_slot;
-      out_q.job  <= head_job;
+      out_q.slot  <= pick_slot;
+      out_q.job   <= head_job;
+      out_entry_q <= head_entry;
     end else if (move) begin
-      out_q.slot <= pick_slot;
-      out_q.job  <= move_job;
+      out_q.slot  <= pick_slot;
+      out_q.job   <= move_job;
+      out_entry_q <= move_entry;
     end
   end
 
@@ -382,9 +430,9 @@ module shm_search_dispatch
 
   // A loaded job waiting beside a decode moves to the other engine when that
   // engine is idle and no dispatched job is left to bind. The move takes the
-  // job register like a bind, and its construction and LLR read-out run
-  // again. The engine choice above names the idle engine, because an idle
-  // engine is always preferred.
+  // job register like a bind, with the store entry that the job still
+  // holds, and its store fill and LLR read-out run again. The engine choice
+  // above names the idle engine, because an idle engine is always preferred.
   if (NE > 1) begin : g_move
     shm_dec_job_t          slot_job_q [NE] [SHM_SLOTS];
     logic         [NE-1:0] can_move;
@@ -417,10 +465,11 @@ module shm_search_dispatch
       end
     end
 
-    assign move      = (can_move != '0) && !waiting_live && !out_valid_q && !cons_full;
-    assign move_from = SHM_ENG_W'(NE - 1) - pick_engine;
-    assign move_slot = eng_status_i[move_from].wait_slot;
-    assign move_job  = slot_job_q[move_from][move_slot];
+    assign move       = (can_move != '0) && !waiting_live && !out_valid_q && !fill_full;
+    assign move_from  = SHM_ENG_W'(NE - 1) - pick_engine;
+    assign move_slot  = eng_status_i[move_from].wait_slot;
+    assign move_job   = slot_job_q[move_from][move_slot];
+    assign move_entry = slot_entry_q[move_from][move_slot];
 
     for (genvar e = 0; e < NE; e++) begin : g_move_out
       assign eng_move_o[e] = move && (move_from == SHM_ENG_W'(e));
@@ -430,6 +479,7 @@ module shm_search_dispatch
     assign move_from  = '0;
     assign move_slot  = 1'b0;
     assign move_job   = '0;
+    assign move_entry = '0;
     assign eng_move_o[0] = 1'b0;
   end
 
@@ -440,64 +490,91 @@ module shm_search_dispatch
   assign rrec_move_o.to.slot     = pick_slot;
 
   // ===========================================================================
-  // Construction requests
+  // Store fills and references
   // ===========================================================================
 
-  shm_cons_req_t cons_req;
+  // The store writes the job's entry into its slot when the engine takes the
+  // job, after a bind or a move alike.
+  assign fill_valid_o  = sent;
+  assign fill_o.entry  = out_entry_q;
+  assign fill_o.engine = out_engine_q;
+  assign fill_o.slot   = out_q.slot;
 
-  always_comb begin
-    cons_req         = '0;
-    cons_req.ring    = out_q.job.ring;
-    cons_req.engine  = out_engine_q;
-    cons_req.slot    = out_q.slot;
-    cons_req.encode  = 1'b0;
-    cons_req.ilv_en  = 1'b1;
-    cons_req.k       = SHM_ENC_K_W'(out_q.job.k);
-    cons_req.e       = out_q.job.e;
-    cons_req.n_log   = out_q.job.n_log;
-    cons_req.rm_mode = out_q.job.rm_mode;
-    cons_req.a       = out_q.job.a;
-    cons_req.a_pad   = out_q.job.a_pad;
-    cons_req.crc_dci = !out_q.job.pbch;
-    cons_req.n_pc    = 2'd0;
-    cons_req.n_pc_wm = 1'b0;
+  // A job gives its reference back when its engine takes it, when its
+  // killed slot is freed before it started, or when it is discarded from
+  // the wait queue. All four can fall in one cycle, so each has its own
+  // port: one per engine for the starts, then the drop and the discard.
+  logic [SHM_ENTRY_W-1:0] taken_entry [NE];
+  logic                   drop_unref;
+
+  for (genvar e = 0; e < 2; e++) begin : g_take_unref
+    if (e < NE) begin : g_engine
+      assign taken_entry[e]   = slot_entry_q[e][eng_status_i[e].taken[1]];
+      assign unref_valid_o[e] = eng_status_i[e].taken != '0;
+      assign unref_entry_o[e] = taken_entry[e];
+    end else begin : g_none
+      assign unref_valid_o[e] = 1'b0;
+      assign unref_entry_o[e] = '0;
+    end
   end
 
-  logic cons_in_ready;
+  assign drop_unref = drop && !started_q[drop_engine][drop_slot]
+      && !eng_status_i[drop_engine].taken[drop_slot];
 
-  // unused status outputs of the queue are left open
-  /* verilator lint_off PINCONNECTEMPTY */
-  shm_fifo #(
-      .T    (shm_cons_req_t),
-      .DEPTH(ReqDepth)
-  ) u_cons_queue (
-      .clk        (clk),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (sent),
-      .in_ready_o (cons_in_ready),
-      .in_data_i  (cons_req),
-      .out_valid_o(cons_req_valid_o),
-      .out_ready_i(cons_req_ready_i),
-      .out_data_o (cons_req_o),
-      .count_o    (),
-      .full_o     (cons_full),
-      .empty_o    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign unref_valid_o[2] = drop_unref;
+  assign unref_entry_o[2] = slot_entry_q[drop_engine][drop_slot];
+  assign unref_valid_o[3] = discard;
+  assign unref_entry_o[3] = head_entry;
 
   // ===========================================================================
   // Ring occupancy
   // ===========================================================================
 
-  localparam int unsigned ReqCountW = $clog2(ReqDepth + 1);
+  localparam int unsigned FillCountW = $clog2(FillsOut + 1);
 
-  logic [ReqCountW-1:0] cons_count_q [2];
-  logic                 cons_pop;
-  logic [          1:0] killed_ring;
-  logic [          1:0] waiting_ring;
+  logic [  FillCountW-1:0] fills_q;
+  logic [  FillCountW-1:0] fills_next;
+  logic [    FillsOut-1:0] fill_ring_q;
+  logic [    FillsOut-1:0] fill_ring_next;
+  logic [    FillsOut-1:0] fill_live;
+  logic [             1:0] filling_ring;
+  logic [             1:0] killed_ring;
+  logic [             1:0] waiting_ring;
 
-  assign cons_pop = cons_req_valid_o && cons_req_ready_i;
+  // Fills end in the order in which they were issued, so the ring of each
+  // waits in a shift register, oldest in bit 0, until the store's last row
+  // of its fill.
+  always_comb begin
+    fills_next     = fills_q;
+    fill_ring_next = fill_ring_q;
+    if (fill_done_i) begin
+      fills_next     = fills_next - 1'b1;
+      fill_ring_next = fill_ring_next >> 1;
+    end
+    if (fill_valid_o) begin
+      fill_ring_next[fills_next[FillCountW-2:0]] = out_q.job.ring[0];
+      fills_next = fills_next + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fills_q     <= '0;
+      fill_ring_q <= '0;
+    end else begin
+      fills_q     <= fills_next;
+      fill_ring_q <= fill_ring_next;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < FillsOut; i++) begin
+      fill_live[i] = FillCountW'(i) < fills_q;
+    end
+  end
+
+  assign filling_ring[0] = (fill_live & ~fill_ring_q) != '0;
+  assign filling_ring[1] = (fill_live & fill_ring_q) != '0;
 
   // A killed slot keeps its ring busy until it is freed. A dropped job
   // waiting for the head does not, because nothing is left to do for it.
@@ -519,22 +596,8 @@ module shm_search_dispatch
   end
 
   for (genvar r = 0; r < 2; r++) begin : g_ring
-    logic cons_push_mine;
-    logic cons_pop_mine;
-
-    assign cons_push_mine = sent && (cons_req.ring == SHM_RING_W'(r));
-    assign cons_pop_mine  = cons_pop && (cons_req_o.ring == SHM_RING_W'(r));
-
-    always_ff @(posedge clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        cons_count_q[r] <= '0;
-      end else begin
-        cons_count_q[r] <= cons_count_q[r] + ReqCountW'(cons_push_mine) - ReqCountW'(cons_pop_mine);
-      end
-    end
-
-    assign busy_o[r] = (out_valid_q && (out_q.job.ring == SHM_RING_W'(r)))
-        || (cons_count_q[r] != '0) || killed_ring[r] || waiting_ring[r];
+    assign busy_o[r] = (out_valid_q && (out_q.job.ring == SHM_RING_W'(r))) || filling_ring[r]
+        || killed_ring[r] || waiting_ring[r];
   end
 
   // ===========================================================================
@@ -638,8 +701,12 @@ module shm_search_dispatch
   assert property (@(posedge clk) disable iff (!rst_ni)
       fetch |-> ((wait_valid_q & wait_tail_q) == '0) && !abort_i[fetch_job.ring]);
 
-  requests_fit :
-  assert property (@(posedge clk) disable iff (!rst_ni) sent |-> cons_in_ready);
+  fill_fits :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      fill_valid_o |-> fill_ready_i && (fills_q < FillCountW'(FillsOut) || fill_done_i));
+
+  fill_done_issued :
+  assert property (@(posedge clk) disable iff (!rst_ni) fill_done_i |-> fills_q != '0);
 
   no_release_idle :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -659,6 +726,91 @@ module shm_search_dispatch
 
   one_fetch :
   assert property (@(posedge clk) disable iff (!rst_ni) !(pick_take_o && pbch_ready_o));
+
+  // Store references. The references given out for an entry, less those
+  // given back, are exactly the jobs that hold the entry: waiting, in the
+  // job register, or in a slot that has not started.
+  localparam int unsigned EntryCount = 1 << SHM_ENTRY_W;
+
+  logic [TallyW-1:0] refs_out_q [EntryCount];
+  logic [TallyW-1:0] holders    [EntryCount];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int x = 0; x < EntryCount; x++) refs_out_q[x] <= '0;
+    end else begin
+      for (int x = 0; x < EntryCount; x++) begin
+        logic [TallyW-1:0] back;
+        back = '0;
+        for (int u = 0; u < 4; u++) begin
+          back += TallyW'(unref_valid_o[u] && (unref_entry_o[u] == SHM_ENTRY_W'(x)));
+        end
+        refs_out_q[x] <= refs_out_q[x] + TallyW'(fetch && (look_entry_i == SHM_ENTRY_W'(x))) - back;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int x = 0; x < EntryCount; x++) begin
+      holders[x] = '0;
+      for (int b = 0; b < Buffers; b++) begin
+        holders[x] += TallyW'(wait_valid_q[b] && (wait_entry_q[b] == SHM_ENTRY_W'(x)));
+      end
+      holders[x] += TallyW'(out_valid_q && (out_entry_q == SHM_ENTRY_W'(x)));
+      for (int e = 0; e < NE; e++) begin
+        for (int s = 0; s < SHM_SLOTS; s++) begin
+          holders[x] += TallyW'(busy_q[e][s] && !started_q[e][s]
+                                && (slot_entry_q[e][s] == SHM_ENTRY_W'(x)));
+        end
+      end
+    end
+  end
+
+  for (genvar x = 0; x < EntryCount; x++) begin : g_ref_check
+    references_balanced :
+    assert property (@(posedge clk) disable iff (!rst_ni) refs_out_q[x] == holders[x]);
+  end
+
+  for (genvar e = 0; e < NE; e++) begin : g_start_check
+    for (genvar s = 0; s < SHM_SLOTS; s++) begin : g_slot
+      start_unrefs_once :
+      assert property (@(posedge clk) disable iff (!rst_ni)
+          eng_status_i[e].taken[s] |-> busy_q[e][s] && !started_q[e][s]);
+    end
+  end
+
+  // A fill names the entry that its job looked up, and follows the bind or
+  // move of the job by one cycle, which is never made while the job's ring
+  // aborts. A fill can therefore meet only an abort that began in the cycle
+  // after the bind, and it must then run, because the slot frees only once
+  // its rows are complete.
+  logic [SHM_ENTRY_W-1:0] tag_entry_q [Tags];
+  logic                   given_q;
+  logic [  SHM_RINGS-1:0] abort_q;
+
+  always_ff @(posedge clk) begin
+    if (fetch) begin
+      tag_entry_q[fetch_job.tag] <= look_entry_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      given_q <= 1'b0;
+      abort_q <= '0;
+    end else begin
+      given_q <= launch || move;
+      abort_q <= abort_i;
+    end
+  end
+
+  fill_of_lookup :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      fill_valid_o |-> fill_o.entry == tag_entry_q[out_q.job.tag]);
+
+  fill_after_bind :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      fill_valid_o |-> given_q && !abort_q[out_q.job.ring]);
 
   // a move takes a bound job to an idle engine, never beside a bind
   move_to_idle :

@@ -97,8 +97,22 @@ module shm_top
   logic            enc_req_valid;
   logic            enc_req_ready;
   shm_cons_req_t   enc_req;
+  logic            cons_row_valid;
+  shm_cons_row_t   cons_row;
   logic            cons_wr_valid;
   shm_cons_wr_t    cons_wr;
+
+  logic                        look_valid;
+  logic                        look_ready;
+  shm_cons_key_t               look_key;
+  logic [ SHM_RING_W-1:0]      look_ring;
+  logic [SHM_ENTRY_W-1:0]      look_entry;
+  logic [            3:0]      unref_valid;
+  logic [3:0][SHM_ENTRY_W-1:0] unref_entry;
+  logic                        fill_valid;
+  logic                        fill_ready;
+  shm_store_fill_t             fill;
+  logic                        fill_done;
 
   logic            rrec_req_valid;
   logic            rrec_req_ready;
@@ -247,9 +261,17 @@ module shm_top
       .job_valid_o        (job_valid),
       .job_ready_i        (job_ready),
       .job_o              (job),
-      .cons_req_valid_o   (cons_req_valid),
-      .cons_req_ready_i   (cons_req_ready),
-      .cons_req_o         (cons_req),
+      .look_valid_o       (look_valid),
+      .look_ready_i       (look_ready),
+      .look_key_o         (look_key),
+      .look_ring_o        (look_ring),
+      .look_entry_i       (look_entry),
+      .unref_valid_o      (unref_valid),
+      .unref_entry_o      (unref_entry),
+      .fill_valid_o       (fill_valid),
+      .fill_ready_i       (fill_ready),
+      .fill_o             (fill),
+      .fill_done_i        (fill_done),
       .rrec_req_valid_o   (rrec_req_valid),
       .rrec_req_ready_i   (rrec_req_ready),
       .rrec_req_o         (rrec_req),
@@ -319,11 +341,37 @@ module shm_top
       .enc_req_valid_i(enc_req_valid),
       .enc_req_ready_o(enc_req_ready),
       .enc_req_i      (enc_req),
-      .wr_valid_o     (cons_wr_valid),
-      .wr_o           (cons_wr),
+      .wr_valid_o     (cons_row_valid),
+      .wr_o           (cons_row),
       .abort_i        (abort),
       .busy_o         (cons_busy)
   );
+
+  shm_cons_store #(
+      .CFG(CFG)
+  ) u_store (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .look_valid_i    (look_valid),
+      .look_ready_o    (look_ready),
+      .look_key_i      (look_key),
+      .look_ring_i     (look_ring),
+      .look_entry_o    (look_entry),
+      .unref_valid_i   (unref_valid),
+      .unref_entry_i   (unref_entry),
+      .fill_valid_i    (fill_valid),
+      .fill_ready_o    (fill_ready),
+      .fill_i          (fill),
+      .cons_req_valid_o(cons_req_valid),
+      .cons_req_ready_i(cons_req_ready),
+      .cons_req_o      (cons_req),
+      .cons_wr_valid_i (cons_row_valid),
+      .cons_wr_i       (cons_row),
+      .wr_valid_o      (cons_wr_valid),
+      .wr_o            (cons_wr)
+  );
+
+  assign fill_done = cons_wr_valid && cons_wr.last;
 
   // ===========================================================================
   // Decode engines
@@ -378,8 +426,8 @@ module shm_top
       .cons_req_valid_o    (enc_req_valid),
       .cons_req_ready_i    (enc_req_ready),
       .cons_req_o          (enc_req),
-      .cons_wr_valid_i     (cons_wr_valid),
-      .cons_wr_i           (cons_wr),
+      .cons_wr_valid_i     (cons_row_valid),
+      .cons_wr_i           (cons_row),
       .coded_wr_req_valid_o(wr_req_valid[SHM_WR_CODED]),
       .coded_wr_req_ready_i(wr_req_ready[SHM_WR_CODED]),
       .coded_wr_req_o      (wr_req[SHM_WR_CODED]),

@@ -59,7 +59,7 @@ module tb_cons;
   logic                 enc_req_ready;
   shm_cons_req_t        enc_req;
   logic                 wr_valid;
-  shm_cons_wr_t         wr;
+  shm_cons_row_t         wr;
 
   shm_cons #(
       .CFG(CFG)
@@ -93,14 +93,13 @@ module tb_cons;
     int     k;
     int     n_pc;
     int     n_wm;
-    int     engine;
-    int     slot;
+    int     entry;
     longint start;
     bit     measure;
   } case_t;
 
   case_t        pending[$];
-  shm_cons_wr_t rows[$];
+  shm_cons_row_t rows[$];
   longint       cycle = 0;
   int           errors;
   int           cases_done;
@@ -163,7 +162,7 @@ module tb_cons;
 
   // Bits 4:2 of entry j against the expected type of node j, entry 15 and
   // bits 7:5 clear, and type counts per node size for the coverage check.
-  task automatic check_nodes(input string tag, input shm_cons_wr_t wr_row);
+  task automatic check_nodes(input string tag, input shm_cons_row_t wr_row);
     logic [3*SHM_ROW_NODES-1:0] types;
     int                         r;
     r     = int'(wr_row.row);
@@ -207,9 +206,8 @@ module tb_cons;
     if (rows.size() != role_rows) report($sformatf("%s %0d rows, expected %0d", tag, rows.size(), role_rows));
 
     foreach (rows[r]) begin
-      if (rows[r].engine != SHM_ENG_W'(c.engine) || rows[r].slot != 1'(c.slot) || !rows[r].encode)
-        report($sformatf("%s row %0d engine/slot/encode %0d/%0d/%0d", tag, r, rows[r].engine,
-                         rows[r].slot, rows[r].encode));
+      if (rows[r].entry != SHM_ENTRY_W'(c.entry) || !rows[r].encode)
+        report($sformatf("%s row %0d entry/encode %0d/%0d", tag, r, rows[r].entry, rows[r].encode));
       if (rows[r].kind != SHM_CONS_ROLE) report($sformatf("%s row %0d kind %0d", tag, r, rows[r].kind));
       if (int'(rows[r].row) != r) report($sformatf("%s row %0d numbered %0d", tag, r, rows[r].row));
       if (rows[r].last != (r == rows.size() - 1))
@@ -264,9 +262,8 @@ module tb_cons;
 
     foreach (rows[r]) begin
       flat = rows[r].data;
-      if (rows[r].engine != SHM_ENG_W'(c.engine) || rows[r].slot != 1'(c.slot) || rows[r].encode)
-        report($sformatf("%s row %0d engine/slot/encode %0d/%0d/%0d", tag, r, rows[r].engine,
-                         rows[r].slot, rows[r].encode));
+      if (rows[r].entry != SHM_ENTRY_W'(c.entry) || rows[r].encode)
+        report($sformatf("%s row %0d entry/encode %0d/%0d", tag, r, rows[r].entry, rows[r].encode));
       if (rows[r].last != (r == rows.size() - 1))
         report($sformatf("%s last flag on row %0d of %0d", tag, r, rows.size()));
 
@@ -423,8 +420,7 @@ module tb_cons;
 
     req         = '0;
     req.ring    = SHM_RING_W'($urandom_range(0, 1));
-    req.engine  = SHM_ENG_W'($urandom_range(0, 1));
-    req.slot    = 1'($urandom_range(0, 1));
+    req.entry   = SHM_ENTRY_W'($urandom_range(0, CFG.cons_entries - 1));
     req.encode  = 1'b0;
     req.ilv_en  = 1'b1;
     req.k       = SHM_ENC_K_W'(k);
@@ -459,8 +455,7 @@ module tb_cons;
     c.k       = k;
     c.n_pc    = 0;
     c.n_wm    = 0;
-    c.engine  = int'(req.engine);
-    c.slot    = int'(req.slot);
+    c.entry   = int'(req.entry);
     c.start   = cycle - 1;
     c.measure = idle;
     pending.push_back(c);
@@ -552,8 +547,7 @@ module tb_cons;
 
     req         = '0;
     req.ring    = SHM_RING_W'(SHM_RING_UCI);
-    req.engine  = SHM_ENG_W'($urandom_range(0, 1));
-    req.slot    = 1'($urandom_range(0, 1));
+    req.entry   = SHM_ENTRY_W'($urandom_range(0, CFG.cons_entries - 1));
     req.encode  = 1'b1;
     req.ilv_en  = 1'b0;
     req.k       = SHM_ENC_K_W'(k);
@@ -582,8 +576,7 @@ module tb_cons;
     c.k       = k;
     c.n_pc    = n_pc;
     c.n_wm    = n_wm;
-    c.engine  = int'(req.engine);
-    c.slot    = int'(req.slot);
+    c.entry   = int'(req.entry);
     c.start   = cycle - 1;
     c.measure = idle;
     pending.push_back(c);
@@ -616,20 +609,23 @@ module tb_cons;
     end
   end
 
-  // A construction shows busy from the cycle after its request handshake up
-  // to the cycle of its last row, and nothing else does.
+  // An encode construction shows busy from the cycle after its request
+  // handshake up to the cycle of its last row. Decode constructions belong
+  // to no ring and never show busy, so they are queued with ring -1.
   always @(posedge clk) begin
     if (rst_ni) begin
       for (int r = 0; r < SHM_RINGS; r++) begin
         if (busy[r] != (open_ring[r] != 0))
-          report($sformatf("busy[%0d] = %0d with %0d constructions open", r, busy[r], open_ring[r]));
+          report($sformatf("busy[%0d] = %0d with %0d encode constructions open", r, busy[r],
+                           open_ring[r]));
       end
       busy_checks++;
-      if (wr_valid && wr.last) open_ring[last_ring.pop_front()]--;
-      if (dec_req_valid && dec_req_ready) begin
-        open_ring[dec_req.ring]++;
-        last_ring.push_back(int'(dec_req.ring));
+      if (wr_valid && wr.last) begin
+        int ring;
+        ring = last_ring.pop_front();
+        if (ring >= 0) open_ring[ring]--;
       end
+      if (dec_req_valid && dec_req_ready) last_ring.push_back(-1);
       if (enc_req_valid && enc_req_ready) begin
         open_ring[enc_req.ring]++;
         last_ring.push_back(int'(enc_req.ring));

@@ -51,7 +51,7 @@ module tb_enc;
   logic                            cons_req_ready;
   shm_cons_req_t                   cons_req;
   logic                            cons_wr_valid;
-  shm_cons_wr_t                    cons_wr;
+  shm_cons_row_t                   cons_wr;
   logic                            wr_req_valid;
   logic                            wr_req_ready;
   shm_dma_wr_req_t                 wr_req;

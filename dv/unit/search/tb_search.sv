@@ -77,9 +77,24 @@ module tb_search;
   logic                                 job_valid  [NE];
   logic                                 job_ready  [NE];
   shm_slot_job_t                        job        [NE];
+  logic                                 lk_valid;
+  logic                                 lk_ready;
+  shm_cons_key_t                        lk_key;
+  logic            [    SHM_RING_W-1:0] lk_ring;
+  logic            [   SHM_ENTRY_W-1:0] lk_entry;
+  logic            [               3:0] ur_valid;
+  logic            [3:0][SHM_ENTRY_W-1:0] ur_entry;
+  logic                                 fl_valid;
+  logic                                 fl_ready;
+  shm_store_fill_t                      fl;
+  logic                                 fl_done;
   logic                                 cq_valid;
   logic                                 cq_ready;
   shm_cons_req_t                        cq;
+  logic                                 cw_valid;
+  shm_cons_row_t                        cw;
+  logic                                 sw_valid;
+  shm_cons_wr_t                         sw;
   logic                                 rr_valid;
   logic                                 rr_ready;
   shm_rrec_req_t                        rr;
@@ -152,9 +167,17 @@ module tb_search;
       .job_valid_o        (job_valid),
       .job_ready_i        (job_ready),
       .job_o              (job),
-      .cons_req_valid_o   (cq_valid),
-      .cons_req_ready_i   (cq_ready),
-      .cons_req_o         (cq),
+      .look_valid_o       (lk_valid),
+      .look_ready_i       (lk_ready),
+      .look_key_o         (lk_key),
+      .look_ring_o        (lk_ring),
+      .look_entry_i       (lk_entry),
+      .unref_valid_o      (ur_valid),
+      .unref_entry_o      (ur_entry),
+      .fill_valid_o       (fl_valid),
+      .fill_ready_i       (fl_ready),
+      .fill_o             (fl),
+      .fill_done_i        (fl_done),
       .rrec_req_valid_o   (rr_valid),
       .rrec_req_ready_i   (rr_ready),
       .rrec_req_o         (rr),
@@ -169,6 +192,34 @@ module tb_search;
       .res_i              (res),
       .eng_status_i       (eng_status)
   );
+
+  // The construction store is the design's own. Its rows come from the
+  // construction model below and go to the engine model.
+  shm_cons_store #(
+      .CFG(CFG)
+  ) u_store (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .look_valid_i    (lk_valid),
+      .look_ready_o    (lk_ready),
+      .look_key_i      (lk_key),
+      .look_ring_i     (lk_ring),
+      .look_entry_o    (lk_entry),
+      .unref_valid_i   (ur_valid),
+      .unref_entry_i   (ur_entry),
+      .fill_valid_i    (fl_valid),
+      .fill_ready_o    (fl_ready),
+      .fill_i          (fl),
+      .cons_req_valid_o(cq_valid),
+      .cons_req_ready_i(cq_ready),
+      .cons_req_o      (cq),
+      .cons_wr_valid_i (cw_valid),
+      .cons_wr_i       (cw),
+      .wr_valid_o      (sw_valid),
+      .wr_o            (sw)
+  );
+
+  assign fl_done = sw_valid && sw.last;
 
   // ===========================================================================
   // Test data
@@ -1020,6 +1071,7 @@ module tb_search;
   bit                              eng_busy              [NE]           [2];
   shm_dec_job_t                    eng_job               [NE]           [2];
   bit                              eng_cons              [NE]           [2];
+  int                              eng_rows              [NE]           [2];
   bit                              eng_rrec              [NE]           [2];
   longint                          eng_ready             [NE]           [2];
   int                              eng_res_slot          [NE];
@@ -1479,7 +1531,7 @@ module tb_search;
               "move from engine %0d: movable %0d, %0d cycles left, target idle %0d, %0d unbound",
               g, movable[g], eng_remaining[g], target_idle(NE - 1 - g), live_unbound()));
       if (want && from != g) begin
-        if (dut.u_dispatch.out_valid_q || dut.u_dispatch.cons_full) moves_deferred++;
+        if (dut.u_dispatch.out_valid_q || !fl_ready) moves_deferred++;
         else
           error($sformatf("job waiting in engine %0d not moved to idle engine %0d", g, NE - 1 - g));
       end
@@ -1520,12 +1572,170 @@ module tb_search;
   endfunction
 
   // ===========================================================================
+  // Construction model and store traffic
+  // ===========================================================================
+
+  // The model takes one request at a time and, after a random delay, sends
+  // the interleaver rows, the parameter row and one role row per 16 leaves.
+  // Every row carries its key and position, so a slot shows which
+  // construction reached it.
+  typedef logic [$bits(shm_cons_key_t)-1:0] key_bits_t;
+
+  // The model reads only the fields of a job that name its construction,
+  // and a slot row is compared without the entry that it does not carry.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  function automatic shm_cons_key_t job_key(shm_dec_job_t j);
+    shm_cons_key_t key;
+    key         = '0;
+    key.k       = j.k;
+    key.e       = j.e;
+    key.n_log   = j.n_log;
+    key.rm_mode = j.rm_mode;
+    key.a       = j.a;
+    key.a_pad   = j.a_pad;
+    key.crc_dci = !j.pbch;
+    return key;
+  endfunction
+
+  function automatic int ilv_rows_of(shm_cons_key_t key);
+    return 1 + int'(key.n_log) % 3;
+  endfunction
+
+  function automatic int rows_of(shm_cons_key_t key);
+    return ilv_rows_of(key) + 1 + (1 << int'(key.n_log)) / 16;
+  endfunction
+
+  function automatic shm_cons_row_t model_row(shm_cons_key_t key, int entry, int pos);
+    shm_cons_row_t r;
+    int            ilv;
+    ilv      = ilv_rows_of(key);
+    r        = '0;
+    r.entry  = SHM_ENTRY_W'(entry);
+    r.encode = 1'b0;
+    if (pos < ilv) begin
+      r.kind = SHM_CONS_ILV;
+      r.row  = SHM_ROW_W'(pos);
+    end else if (pos == ilv) begin
+      r.kind = SHM_CONS_PARAM;
+      r.row  = '0;
+    end else begin
+      r.kind = SHM_CONS_ROLE;
+      r.row  = SHM_ROW_W'(pos - ilv - 1);
+    end
+    r.data = $bits(r.data)'({8'(pos), key});
+    r.last = pos == rows_of(key) - 1;
+    return r;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  shm_cons_row_t cons_rows      [$];
+  longint        cons_at = 0;
+  int            cons_requests = 0;
+  int            cons_of_key    [key_bits_t];
+  int            look_entry_of  [logic [69:0]];
+  int            lookups = 0;
+  int            look_stalls = 0;
+  int            fills = 0;
+  int            refills = 0;
+  bit            refilled       [logic [69:0]];
+  int            fills_out      [2] = '{0, 0};
+  bit            fill_ring      [$];
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      cq_ready <= 1'b0;
+      cw_valid <= 1'b0;
+      cons_rows.delete();
+    end else begin
+      cw_valid <= 1'b0;
+      if (cq_valid && cq_ready) begin
+        shm_cons_key_t key;
+        if (cq.encode || !cq.ilv_en || cq.n_pc != '0 || cq.n_pc_wm
+            || int'(cq.entry) >= CFG.cons_entries)
+          error("construction request fields");
+        key         = '0;
+        key.k       = SHM_DEC_K_W'(cq.k);
+        key.e       = cq.e;
+        key.n_log   = cq.n_log;
+        key.rm_mode = cq.rm_mode;
+        key.a       = cq.a;
+        key.a_pad   = cq.a_pad;
+        key.crc_dci = cq.crc_dci;
+        for (int pos = 0; pos < rows_of(key); pos++) begin
+          cons_rows.push_back(model_row(key, int'(cq.entry), pos));
+        end
+        cons_at = cycle + longint'($urandom_range(2, 30));
+        cons_requests++;
+        cons_of_key[key_bits_t'(key)]++;
+      end
+      if (cons_rows.size() > 0 && cycle >= cons_at && $urandom_range(0, 7) != 0) begin
+        cw_valid <= 1'b1;
+        cw       <= cons_rows.pop_front();
+      end
+      cq_ready <= cons_rows.size() == 0 && $urandom_range(0, 2) != 0;
+    end
+  end
+
+  // Every prefetch looks its job up in the store, and the job keeps the
+  // entry it was given.
+  function automatic void check_lookup(shm_dec_job_t j);
+    if (!(lk_valid && lk_ready)) error("prefetch without a store lookup");
+    if (lk_key != job_key(j) || lk_ring != j.ring)
+      error($sformatf("lookup of job tag %0d with another key or ring", j.tag));
+    look_entry_of[job_id(j)] = int'(lk_entry);
+    lookups++;
+  endfunction
+
+  // A fill goes with the job that an engine takes, from the job's entry,
+  // also after a move.
+  function automatic void check_fill();
+    int          g;
+    logic [69:0] id;
+    g = -1;
+    for (int e = 0; e < NE; e++) if (job_valid[e] && job_ready[e]) g = e;
+    if (fl_valid != (g >= 0)) error("store fill and job handshake disagree");
+    if (!fl_valid || g < 0) return;
+    if (!fl_ready) error("store fill offered while the store's queue is full");
+    id = job_id(job[g].job);
+    if (int'(fl.engine) != g || fl.slot != job[g].slot)
+      error($sformatf("store fill to engine %0d slot %0d for a job taken by engine %0d slot %0d",
+                      fl.engine, fl.slot, g, job[g].slot));
+    if (!look_entry_of.exists(id) || int'(fl.entry) != look_entry_of[id])
+      error($sformatf("store fill of job tag %0d from entry %0d, not the one it looked up",
+                      job[g].job.tag, fl.entry));
+    fills++;
+    fills_out[job[g].job.ring[0]]++;
+    fill_ring.push_back(job[g].job.ring[0]);
+    if (moved_to.exists(id) && moved_to[id] == g) begin
+      refills++;
+      refilled[id] = 1;
+    end
+  endfunction
+
+  function automatic int store_refs();
+    int n;
+    n = 0;
+    for (int x = 0; x < CFG.cons_entries; x++) n += int'(u_store.refs_q[x]);
+    return n;
+  endfunction
+
+  function automatic int store_pins();
+    int n;
+    n = 0;
+    for (int x = 0; x < CFG.cons_entries; x++) n += int'(u_store.pins_q[x]);
+    return n;
+  endfunction
+
+  // ===========================================================================
   // Engine and rate-recovery model
   // ===========================================================================
 
   always @(posedge clk) begin
     if (!rst_ni) begin
-      cq_ready <= 1'b0;
+      fills_out[0] = 0;
+      fills_out[1] = 0;
+      fill_ring.delete();
       for (int g = 0; g < NE; g++) begin
         res_valid[g]    <= 1'b0;
         res_q[g]        <= '0;
@@ -1547,6 +1757,7 @@ module tb_search;
           eng_dead[g][z]    <= 1'b0;
           eng_started[g][z] <= 1'b0;
           dead_age[g][z] = 0;
+          eng_rows[g][z] = 0;
         end
       end
       for (int t = 0; t < Tags; t++) in_engine[t] = 0;
@@ -1578,7 +1789,12 @@ module tb_search;
       if (rr_valid && !rr_ready) error("prefetch request offered while rate recovery is not ready");
       if (rb_valid && !rb_ready) error("bind offered while rate recovery is not ready");
       check_move();
+      check_fill();
+      if (lk_valid && !lk_ready) look_stalls++;
+      if ((lk_valid && lk_ready) != (rr_valid && rr_ready))
+        error("store lookup and prefetch taken apart");
       if (rr_valid && rr_ready) begin
+        check_lookup(dut.u_dispatch.fetch_job);
         take_prefetch(dut.u_dispatch.fetch_job);
         if (gate_armed && !dut.u_dispatch.fetch_job.pbch && key_of(
                 rr.llr_addr, rr.e, dut.u_dispatch.fetch_job.a
@@ -1624,7 +1840,6 @@ module tb_search;
           && ($urandom_range(0, 3) != 0 || rrec_steady);
       rb_ready <= !bind_hold && bind_quota != 0 && ($urandom_range(0, 4) != 0);
 
-      cq_ready <= $urandom_range(0, 2) != 0;
       for (int g = 0; g < NE; g++) begin
         if (eng_linger[g] > 0) eng_linger[g] <= eng_linger[g] - 1;
         hold_active[g] <= cycle + 1 < hold_until[g];
@@ -1632,20 +1847,36 @@ module tb_search;
         eng_moved[g]   <= eng_move[g];
       end
 
-      // construction requests follow their job
-      if (cq_valid && cq_ready) begin
+      // Store rows reach the slot being filled, row by row, with the
+      // construction of the slot's own job. The last one ends the fill.
+      if (sw_valid) begin
         int g;
         bit z;
-        g = int'(cq.engine);
-        z = cq.slot;
-        if (g >= NE || !eng_busy[g][z] || eng_cons[g][z]) error("cons request for no job");
-        else if (cq.encode || !cq.ilv_en || cq.crc_dci != !eng_job[g][z].pbch ||
-                 cq.ring != eng_job[g][z].ring || cq.n_pc != 0 || cq.n_pc_wm ||
-                 cq.k != 11'(eng_job[g][z].k) || cq.e != eng_job[g][z].e ||
-                 cq.n_log != eng_job[g][z].n_log || cq.rm_mode != eng_job[g][z].rm_mode ||
-                 cq.a != eng_job[g][z].a || cq.a_pad != eng_job[g][z].a_pad)
-          error("cons request fields");
-        if (g < NE) eng_cons[g][z] <= 1'b1;
+        g = int'(sw.engine);
+        z = sw.slot;
+        if (g >= NE || !eng_busy[g][z] || eng_cons[g][z]) begin
+          error($sformatf("store row to engine %0d slot %0d, which is not being filled", g, z));
+        end else begin
+          /* verilator lint_off UNUSEDSIGNAL */
+          shm_cons_row_t want;
+          /* verilator lint_on UNUSEDSIGNAL */
+          want = model_row(job_key(eng_job[g][z]), 0, eng_rows[g][z]);
+          if (sw.encode != want.encode || sw.kind != want.kind || sw.row != want.row || sw.data != want.data
+              || sw.last != want.last)
+            error($sformatf("store row %0d of engine %0d slot %0d is not of the job's construction",
+                            eng_rows[g][z], g, z));
+          eng_rows[g][z]++;
+          if (sw.last) eng_cons[g][z] <= 1'b1;
+        end
+      end
+      if (fl_done) begin
+        if (fill_ring.size() == 0) begin
+          error("store fill ended that was never issued");
+        end else begin
+          bit r;
+          r = fill_ring.pop_front();
+          fills_out[r]--;
+        end
       end
 
       for (int g = 0; g < NE; g++) begin
@@ -1679,6 +1910,7 @@ module tb_search;
           tag_set[job[g].job.tag]   = set_of_job(job[g].job);
           in_engine[job[g].job.tag] = 1;
           eng_since[g][z]           = cycle;
+          eng_rows[g][z] = 0;
           eng_busy[g][z]    <= 1'b1;
           eng_job[g][z]     <= job[g].job;
           eng_cons[g][z]    <= 1'b0;
@@ -2391,7 +2623,7 @@ module tb_search;
       want[0] = rd_queue.size() > 0 || rs_valid || rq_valid || wr_queue.size() > 0 ||
           rsp_queue.size() > 0 || ws_valid || wq_valid;
       want[1] = pwr_queue.size() > 0 || prsp_queue.size() > 0 || ps_valid || pq_valid;
-      for (int r = 0; r < 2; r++) if (unbound_count(r) > 0) want[r] = 1;
+      for (int r = 0; r < 2; r++) if (unbound_count(r) > 0 || fills_out[r] > 0) want[r] = 1;
       // the tracker closes the jobs of a ring one edge after its abort ends
       if (!abort[0] && !abort_seen[0] && set_next > cpl_count) want[0] = 1;
       if (!abort[1] && !abort_seen[1] && pbch_next > pbch_cpl_count) want[1] = 1;
@@ -2681,9 +2913,13 @@ module tb_search;
     repeat (2) @(posedge clk);
   endtask
 
+  // Once every job has left, no store entry is referenced or pinned.
   task automatic wait_idle();
     wait (cpl_count == sets.size() && pbch_cpl_count == pbchs.size());
     repeat (20) @(posedge clk);
+    if (store_refs() != 0 || store_pins() != 0)
+      error($sformatf("%0d store references and %0d fills left with no job in the unit",
+                      store_refs(), store_pins()));
   endtask
 
   localparam longint CaseWait = 20000;
@@ -3228,6 +3464,8 @@ module tb_search;
                       moves_of(set_job(s, 2)), move_log.size() - moves_before));
     if (!started_on.exists(set_job(s, 2)) || started_on[set_job(s, 2)] != Other)
       error($sformatf("%s: waiting job not taken by engine 1", what));
+    if (!refilled.exists(set_job(s, 2)))
+      error($sformatf("%s: the moved job's slot was not filled from its entry", what));
     if (y_status == SHM_DEC_LLR_ERR && (s.exp_cpl.status != SHM_ST_READ_ERR
         || s.exp_cpl.fail_idx != 8'd2 || s.exp_cpl.count != 2))
       error($sformatf("%s: the wrong record is expected", what));
@@ -3443,6 +3681,148 @@ module tb_search;
   endtask
 
   // ===========================================================================
+  // Store scenarios
+  // ===========================================================================
+
+  // E values of 1,001 and up occur nowhere else, so their keys are new to
+  // the store.
+  localparam int StoreE = 1001;
+
+  int store_cases = 0;
+
+  function automatic key_bits_t set_key(set_c s, logic [5:0] j, int z);
+    shm_cons_key_t key;
+    int            a;
+    a           = int'(s.desc.size_a[z]);
+    key         = '0;
+    key.k       = SHM_DEC_K_W'(pad_of(a) + 24);
+    key.e       = s.e[j];
+    key.n_log   = SHM_N_LOG_W'(ref_n_log(pad_of(a) + 24, int'(s.e[j])));
+    key.rm_mode = ref_rm(pad_of(a) + 24, int'(s.e[j]), int'(key.n_log));
+    key.a       = SHM_A_W'(a);
+    key.a_pad   = SHM_A_W'(pad_of(a));
+    key.crc_dci = 1'b1;
+    return key_bits_t'(key);
+  endfunction
+
+  function automatic int entry_of(set_c s, logic [5:0] j, int z);
+    logic [69:0] id;
+    id = {16'(s.id), key_of(s.addr[j], s.e[j], s.desc.size_a[z])};
+    return look_entry_of.exists(id) ? look_entry_of[id] : -1;
+  endfunction
+
+  function automatic int builds_of(set_c s, logic [5:0] j, int z);
+    return cons_of_key.exists(set_key(s, j, z)) ? cons_of_key[set_key(s, j, z)] : 0;
+  endfunction
+
+  // Two candidates with one key share an entry and one construction.
+  task automatic share_case();
+    set_c s;
+    s = sized_set(2);
+    for (int j = 0; j < 2; j++) s.e[j] = 14'(StoreE);
+    commit_set(s);
+    wait_idle();
+    if (entry_of(s, 0, 0) < 0 || entry_of(s, 0, 0) != entry_of(s, 1, 0))
+      error($sformatf("jobs of one key took entries %0d and %0d", entry_of(s, 0, 0),
+                      entry_of(s, 1, 0)));
+    if (builds_of(s, 0, 0) != 1)
+      error($sformatf("jobs of one key built %0d times", builds_of(s, 0, 0)));
+    store_cases++;
+  endtask
+
+  // A of 11 and 8 on one candidate of E 108 pad to the same A', K and N,
+  // and still take two entries.
+  task automatic two_sizes_case();
+    set_c s;
+    s = new_set(1, 50, 0);
+    s.desc.size_en   = 4'b0011;
+    s.desc.size_a[0] = 8'd11;
+    s.desc.size_a[1] = 8'd8;
+    s.addr[0]        = llr_addr(s, 0);
+    s.e[0]           = 14'd108;
+    s.mask[0]        = 4'b0011;
+    commit_set(s);
+    wait_idle();
+    if (entry_of(s, 0, 0) < 0 || entry_of(s, 0, 1) < 0 || entry_of(s, 0, 0) == entry_of(s, 0, 1))
+      error($sformatf("A of 11 and 8 took entries %0d and %0d", entry_of(s, 0, 0),
+                      entry_of(s, 0, 1)));
+    if (builds_of(s, 0, 0) == 0 || builds_of(s, 0, 1) == 0)
+      error("A of 11 and 8 were not both built");
+    store_cases++;
+  endtask
+
+  // Two jobs wait unbound when their ring aborts. Both references are given
+  // back, and neither entry stays held.
+  task automatic abort_waiting_case();
+    set_c   s;
+    longint start;
+    s = sized_set(2);
+    s.e[0] = 14'(StoreE + 2);
+    s.e[1] = 14'(StoreE + 4);
+    bind_quota = 0;
+    commit_set(s);
+    start = cycle;
+    while (!(was_dispatched(s, 0) && was_dispatched(s, 1)) && cycle - start < CaseWait)
+      @(posedge clk);
+    if (!(was_dispatched(s, 0) && was_dispatched(s, 1)))
+      error("abort of waiting jobs: the jobs were never dispatched");
+    repeat (4) @(posedge clk);
+    if (store_refs() != 2)
+      error($sformatf("abort of waiting jobs: %0d store references held, expected 2",
+                      store_refs()));
+    abort_cmd[0] = 1;
+    finish_abort(0);
+    bind_quota = -1;
+    if (store_refs() != 0)
+      error($sformatf("abort of waiting jobs: %0d store references left after the abort",
+                      store_refs()));
+    wait_idle();
+    store_cases++;
+  endtask
+
+  function automatic int starts_since(longint at);
+    int n;
+    n = 0;
+    foreach (started_at[id]) if (started_at[id] >= at) n++;
+    return n;
+  endfunction
+
+  // Five jobs of five new keys, none of which may start. Four take the four
+  // entries, and the fifth waits in the lookup until the first job starts.
+  task automatic full_store_case();
+    set_c        s;
+    longint      start;
+    longint      release_at;
+    int          stalls_before;
+    int          looked_before;
+    logic [53:0] keys[5];
+    s = sized_set(5);
+    for (int j = 0; j < 5; j++) begin
+      s.e[j]  = 14'(StoreE + 10 + 2 * j);
+      keys[j] = key_of(s.addr[j], s.e[j], s.desc.size_a[0]);
+      start_after[keys[j]] = longint'(1) << 60;
+    end
+    stalls_before = look_stalls;
+    looked_before = lookups;
+    commit_set(s);
+    start = cycle;
+    while (lookups - looked_before < CFG.cons_entries && cycle - start < CaseWait) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (lookups - looked_before != CFG.cons_entries)
+      error($sformatf("full store: %0d lookups with every entry held", lookups - looked_before));
+    if (look_stalls - stalls_before < 50)
+      error($sformatf("full store: the fifth lookup waited %0d cycles", look_stalls - stalls_before));
+    release_at = cycle;
+    foreach (keys[j]) start_after.delete(keys[j]);
+    start = cycle;
+    while (lookups - looked_before < 5 && cycle - start < CaseWait) @(posedge clk);
+    if (lookups - looked_before != 5 || starts_since(release_at) == 0)
+      error("full store: the fifth lookup was not taken after a start");
+    wait_idle();
+    store_cases++;
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -3487,6 +3867,13 @@ module tb_search;
     pool_abort_case();
     rrec_loose = 1;
     $display("  pool scenarios done at cycle %0d", cycle);
+
+    // construction store
+    share_case();
+    two_sizes_case();
+    abort_waiting_case();
+    full_store_case();
+    $display("  store scenarios done at cycle %0d", cycle);
 
     // aborts of either ring while the other keeps going
     for (int round = 0; round < AbortRounds; round++) begin
@@ -3572,6 +3959,12 @@ module tb_search;
              starts, move_log.size(), moves_in_traffic, moves_deferred);
     $display("  %0d directed move cases, at most %0d buffers held, %0d full pools",
              move_cases, held_max, full_pools);
+    $display("  store: %0d lookups, %0d constructions, %0d fills (%0d after a move), %0d cycles of lookup stall, %0d directed cases",
+             lookups, cons_requests, fills, refills, look_stalls, store_cases);
+    if (cons_requests == 0 || cons_requests >= lookups) error("no job shared a construction");
+    if (look_stalls == 0) error("no lookup waited for a free store entry");
+    if (NE > 1 && refills == 0) error("no moved job was filled again from its entry");
+    if (store_cases != 4) error("a store case did not run");
     begin
       string gaps;
       gaps = "";

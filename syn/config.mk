@@ -49,7 +49,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # =============================================================================
 
+# The store is four register files and a few thousand cells, so its core is
+# sized for two macros a column rather than for its cells.
+ifeq ($(SHM_LAYOUT),store)
+export CORE_UTILIZATION ?= 20
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY    ?= 0.60
 
 # =============================================================================

@@ -22,8 +22,8 @@ HARNESS_TESTS_JOBS := pbch_vectors pbch_low_snr pbch_noise pbch_errors pbch_mixe
 HARNESS_TESTS_EE    := ee_search_p2 ee_search_p3 ee_pbch ee_counters ee_dis_invariance ee_limit_edge
 HARNESS_TESTS_COVER := cover_abort_stages cover_abort_maint cover_desc_errors
 HARNESS_TESTS_FEED  := dispatch_order llr_error_order desc_read_after_write
-HARNESS_TESTS_MOVE  := move_tail move_abort move_llr_error window_deep
-HARNESS_TESTS_FAST  := fast_mixed fast_f1 fast_corners
+HARNESS_TESTS_MOVE  := move_tail move_abort move_llr_error window_deep feed_tail
+HARNESS_TESTS_FAST  := fast_mixed fast_f1 fast_reuse_f1 fast_corners
 HARNESS_TESTS    += $(HARNESS_TESTS_UCI) $(HARNESS_TESTS_JOBS) $(HARNESS_TESTS_EE) $(HARNESS_TESTS_COVER) \
                     $(HARNESS_TESTS_FEED) $(HARNESS_TESTS_MOVE) $(HARNESS_TESTS_FAST)
 HARNESS_PERF     := perf_cycles perf_busy perf_busy_lat150 perf_noise_p1 perf_noise_p2 perf_noise_p3 perf_uci \

@@ -95,6 +95,11 @@ void Bench::step(int cycles) {
       }
       probe_sent += __builtin_popcount(top->probe_sent);
     }
+    if (rst_n_ && top->probe_take) {
+      const uint32_t addr[2] = {top->probe_take_addr0, top->probe_take_addr1};
+      for (int e = 0; e < engines; e++)
+        if (top->probe_take >> e & 1) takes.push_back({cycle, e, addr[e]});
+    }
 
     top->clk = 1;
     top->eval();

@@ -59,7 +59,7 @@ constexpr uint32_t kEngEarly   = 0x08;
 constexpr uint32_t kEngMoved   = 0x0C;
 
 constexpr uint32_t kIdValue    = 0x53484D53;
-constexpr uint32_t kVersionValue = 0x00010000;
+constexpr uint32_t kVersionValue = 0x00010001;
 constexpr uint32_t kBuildLarge = 0x00082002;
 constexpr uint32_t kBuildSmall = 0x00080801;
 
@@ -117,6 +117,14 @@ class Bench : public shm::MemoryView {
   uint64_t             probe_sent  = 0;
   std::vector<uint8_t> probe_log[2];
   void probe_begin(uint64_t jobs);
+
+  // jobs taken for decoding, from probe_take, every cycle out of reset
+  struct Take {
+    uint64_t cycle;
+    int      engine;
+    uint32_t llr_addr;
+  };
+  std::vector<Take> takes;
 
   // checks
   int  errors = 0;

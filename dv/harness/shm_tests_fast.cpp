@@ -342,6 +342,151 @@ SHM_TEST(fast_f1, 6000000) {
 }
 
 // =============================================================================
+// Construction reuse across sizes of equal A'
+// =============================================================================
+
+namespace {
+
+// Whether the job's record would change if it were decoded with the
+// construction of size `other_a`, which has the same K, E and N. A
+// construction store keyed without A would do that.
+bool other_size_differs(const Bench& bench, const shm::SearchDesc& desc, const shm::ExpandedJob& job, int other_a) {
+  shm::DecodeJob decode;
+  decode.llr_bytes.resize(job.e);
+  bench.mem.read_block(job.llr_addr, decode.llr_bytes.data(), decode.llr_bytes.size());
+  decode.A = other_a;
+  for (int t = 0; t < shm::kRntis; t++) decode.rnti[t] = desc.rnti[t];
+  decode.rnti_en      = desc.rnti_en;
+  decode.list         = 1 << desc.list_code;
+  decode.ee_dis       = desc.ee_dis;
+  decode.metric_limit = desc.metric_limit;
+  decode.fast_dis     = desc.fast_dis;
+
+  const shm::Construction  other   = shm::construct(other_a, job.e);
+  const auto               channel = shm::rate_recover(decode.llr_bytes.data(), job.e, other.g);
+  const shm::DecodeResult  wrong   = shm::decode_recovered(channel, other, decode);
+  const shm::DecodeResult& right   = job.result;
+  if (wrong.hit != right.hit) return true;
+  if (!right.hit) return false;
+  if (wrong.rnti_idx != right.rnti_idx || wrong.metric != right.metric) return true;
+  const size_t shared = std::min(wrong.payload.size(), right.payload.size());
+  if (!std::equal(right.payload.begin(), right.payload.begin() + shared, wrong.payload.begin())) return true;
+  return std::any_of(wrong.payload.begin() + shared, wrong.payload.end(), [](uint8_t bit) { return bit != 0; });
+}
+
+// an 11-bit DCI carries a 1 among a8 to a10, so that it differs from every 8-bit DCI
+std::vector<uint8_t> reuse_payload(Rng& rng, int a) {
+  auto payload = random_bits(rng, a);
+  if (a == 11) payload[8 + rng.below(3)] = 1;
+  return payload;
+}
+
+}  // namespace
+
+// Sizes 11 and 8 on every candidate, so that jobs of equal K, E and N but
+// different A follow each other. Candidates at E 108 come back after E 216
+// and E 432, whose sizes fill and overturn the four store entries. The model
+// must show that a construction reused across A would change some record in
+// each direction, or the test cannot see the fault.
+SHM_TEST(fast_reuse_f1, 8000000) {
+  Rng rng(bench.seed + 8300);
+  bench.reset();
+  Software sw(bench);
+  standard_setup(bench, sw);
+  Layout layout;
+
+  const std::vector<std::vector<int>> orders = {{11, 8}, {8, 11}};
+  int sets = 0, jobs = 0, exposed[2] = {0, 0};   // by A of the job: 11, then 8
+  for (int fast_dis = 0; fast_dis < 2; fast_dis++) {
+    for (const auto& order : orders) {
+      for (int hidden_a : {11, 8}) {
+        SetBuilder set(bench, layout, rng);
+        set.desc.size_a[0] = static_cast<uint8_t>(order[0]);
+        set.desc.size_a[1] = static_cast<uint8_t>(order[1]);
+        set_rntis(set.desc, rng, 2);
+        set.desc.list_code = (sets % 2) ? 1 : 3;
+        set.desc.fast_dis  = fast_dis;
+        const int hidden   = order[0] == hidden_a ? 0 : 1;
+        const int other    = 1 - hidden;
+        Demod     demod(bench.mem);
+
+        // a DCI of size index `size` at E, noiseless when snr_db is above 90
+        auto add = [&](int size, int e, double snr_db) {
+          const int  rnti_idx = static_cast<int>(rng.below(2));
+          const auto payload  = reuse_payload(rng, set.desc.size_a[size]);
+          const auto coded    = shm::encode_dci(payload, set.desc.rnti[rnti_idx], e);
+          const auto llrs     = snr_db > 90 ? clean_llrs(coded) : demod.awgn(coded, snr_db, rng.next(), 2.0);
+          const int  cand     = set.add_llrs(llrs, 0x3);
+          if (snr_db > 90) set.hidden.push_back({cand, size, rnti_idx, payload});
+        };
+
+        add(hidden, 108, 99.0);
+        add(hidden, 108, 3.0 + rng.below(3));
+        add(hidden, 108, 3.0 + rng.below(3));
+        set.add_noise(108, 0x3);
+        add(other, 108, 4.0);
+        add(hidden, 216, 99.0);
+        set.add_noise(216, 0x3);
+        set.add_noise(432, 0x3);
+        add(hidden, 432, 4.0);
+        add(hidden, 108, 99.0);
+        add(hidden, 108, 3.0 + rng.below(3));
+        set.add_noise(108, 0x3);
+        add(other, 108, 99.0);
+
+        const auto outcome = run_set(bench, sw, set.finish(40));
+        check_hidden_found(bench, outcome, set.hidden);
+        sets++;
+        for (const auto& job : outcome.jobs) {
+          if (!job.decoded) continue;
+          jobs++;
+          const int other_a = job.a == 11 ? 8 : 11;
+          exposed[job.a == 11 ? 0 : 1] += other_size_differs(bench, set.desc, job, other_a);
+        }
+      }
+    }
+  }
+
+  // the PBCH construction has the K, E and N of a DCI of A 32 at E 864, but no leading ones in its CRC
+  SetBuilder set(bench, layout, rng);
+  set.desc.size_a[0] = 32;
+  set_rntis(set.desc, rng, 1);
+  for (int c = 0; c < 6; c++) {
+    if (c % 2) set.add_noise(864, 0x1);
+    else set.add_dci(0, 0, 864, c == 2 ? 2.0 : 99.0, 0x1);
+  }
+  set.hidden.erase(set.hidden.begin() + 1);
+  const shm::SearchDesc desc = set.finish(8);
+  if (shm::construct(32, 864).K != 56 || shm::construct(32, 864).g.N != 512)
+    bench.fail("stimulus", "DCI of A 32 at E 864", "K 56 and N 512 as PBCH", "another geometry");
+  for (int p = 0; p < 3; p++) {
+    shm::PbchDesc block;
+    block.cookie      = static_cast<uint32_t>(rng.next());
+    block.n_id        = static_cast<uint16_t>(rng.below(shm::kPbchCellMax + 1));
+    block.llr_addr    = layout.llrs.take(shm::kPbchE + 16, 16, rng.below(16));
+    block.result_addr = layout.hits.take(2 * shm::kPbchBytes);
+    auto a_bar        = random_bits(rng, shm::kPbchA);
+    a_bar[30] = a_bar[31] = 0;
+    Demod(bench.mem).write(block.llr_addr, clean_llrs(shm::pbch_encode(a_bar, block.n_id, block.lmax)),
+                           rng.next() | 1);
+    sw.post(kPbchRing, block.bytes(), false);
+  }
+  sw.post_search(desc, false);
+  sw.doorbell(kPbchRing);
+  sw.doorbell(0);
+  sw.run_until_done(2000000, 32);
+  if (const auto* outcome = outcome_of(sw, shm::kDescSearch, desc.cookie)) check_hidden_found(bench, *outcome, set.hidden);
+
+  std::printf("  %d sets, %d decodes of A 11 and 8; the model changes %d records of A 11 under the A 8"
+              " construction and %d of A 8 under the A 11 construction\n",
+              sets, jobs, exposed[0], exposed[1]);
+  if (!exposed[0] || !exposed[1])
+    bench.fail("stimulus", "sizes 11 and 8 at equal E", "records that a construction of the other A changes",
+               std::to_string(exposed[0]) + " of A 11, " + std::to_string(exposed[1]) + " of A 8");
+  sw.check_end();
+}
+
+// =============================================================================
 // Corner cases and invariants by the fast rule
 // =============================================================================
 

@@ -82,7 +82,12 @@ module shm_tb_top
     // engine idle causes for the throughput tests
     output logic [2:0]                probe_cause0,
     output logic [2:0]                probe_cause1,
-    output logic [1:0]                probe_sent
+    output logic [1:0]                probe_sent,
+
+    // jobs taken for decoding, with their LLR addresses
+    output logic [1:0]                probe_take,
+    output logic [SHM_ADDR_W-1:0]     probe_take_addr0,
+    output logic [SHM_ADDR_W-1:0]     probe_take_addr1
 );
 
   localparam shm_cfg_t CFG = (BUILD == 1) ? SHM_CFG_SMALL : SHM_CFG_LARGE;
@@ -183,11 +188,14 @@ module shm_tb_top
   // 0 decoding, 1 no slot occupied, 2 slots loading, 3 ready slot with the
   // result buffer full, 4 ready slot waiting to start
   logic [1:0][2:0] cause;
+  logic [1:0][SHM_ADDR_W-1:0] take_addr;
 
 `ifdef SHM_NETLIST
   // a netlist keeps no engine hierarchy to probe
   assign cause      = '0;
   assign probe_sent = '0;
+  assign probe_take = '0;
+  assign take_addr  = '0;
 `else
   for (genvar e = 0; e < 2; e++) begin : g_probe
     if (e < CFG.num_engines) begin : g_on
@@ -206,9 +214,24 @@ module shm_tb_top
       end
 
       assign probe_sent[e] = u_dut.job_valid[e] && u_dut.job_ready[e];
+
+      // taken follows the pick by a cycle, while the slot still holds the job
+      logic [$clog2(SHM_SLOTS)-1:0] take_slot;
+
+      always_comb begin
+        take_slot = '0;
+        for (int s = 0; s < SHM_SLOTS; s++) begin
+          if (u_dut.eng_status[e].taken[s]) take_slot = s[$clog2(SHM_SLOTS)-1:0];
+        end
+      end
+
+      assign probe_take[e] = u_dut.eng_status[e].taken != '0;
+      assign take_addr[e]  = u_dut.g_engine[e].u_scl.slot_job[take_slot].llr_addr;
     end else begin : g_off
       assign cause[e]      = 3'd0;
       assign probe_sent[e] = 1'b0;
+      assign probe_take[e] = 1'b0;
+      assign take_addr[e]  = '0;
     end
   end
 `endif
@@ -247,7 +270,9 @@ module shm_tb_top
   end
 `endif
 
-  assign probe_cause0 = cause[0];
-  assign probe_cause1 = cause[1];
+  assign probe_cause0     = cause[0];
+  assign probe_cause1     = cause[1];
+  assign probe_take_addr0 = take_addr[0];
+  assign probe_take_addr1 = take_addr[1];
 
 endmodule

@@ -5,7 +5,9 @@
 
 # The fault changes unhold_tag only while unhold_valid is low. The window is
 # its only reader, so the proof is taken over m036.sv, which joins the
-# dispatch to the window as the search unit does. The drop search and the
+# dispatch to the window as the search unit does. The store reference port
+# of a dropped slot reads the drop slot too, and is compared under its valid,
+# as the store reads it. The drop search and the
 # unhold port stay out of the matched points, so that each partition that
 # reads the drop slot also computes the drop flag. Every register and every
 # other port of both modules is compared.
@@ -20,6 +22,10 @@ gold-nomatch *.drop_slot
 gate-nomatch *.drop_slot
 gold-nomatch *unhold_*
 gate-nomatch *unhold_*
+gold-nomatch *.unref_entry
+gate-nomatch *.unref_entry
+gold-nomatch *.u_dispatch.unref_entry_o
+gate-nomatch *.u_dispatch.unref_entry_o
 
 [strategy induction]
 use sat

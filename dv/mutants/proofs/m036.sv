@@ -107,6 +107,14 @@ module shm_mutant_m036
   logic                 unhold_valid;
   logic [SHM_WIN_W-1:0] unhold_tag;
 
+  // The store reads an unref entry only with its valid, so the entries are
+  // compared under their valids.
+  logic [3:0][SHM_ENTRY_W-1:0] unref_entry;
+
+  for (genvar i = 0; i < 4; i++) begin : g_unref
+    assign unref_entry_o[i] = unref_valid_o[i] ? unref_entry[i] : '0;
+  end
+
   shm_search_dispatch #(
       .CFG(CFG)
   ) u_dispatch (
@@ -137,7 +145,7 @@ module shm_mutant_m036
       .look_ring_o       (look_ring_o),
       .look_entry_i      (look_entry_i),
       .unref_valid_o     (unref_valid_o),
-      .unref_entry_o     (unref_entry_o),
+      .unref_entry_o     (unref_entry),
       .fill_valid_o      (fill_valid_o),
       .fill_ready_i      (fill_ready_i),
       .fill_o            (fill_o),

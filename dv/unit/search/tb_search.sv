@@ -2624,8 +2624,15 @@ module tb_search;
           rsp_queue.size() > 0 || ws_valid || wq_valid;
       want[1] = pwr_queue.size() > 0 || prsp_queue.size() > 0 || ps_valid || pq_valid;
       for (int r = 0; r < 2; r++) if (unbound_count(r) > 0 || fills_out[r] > 0) want[r] = 1;
-      // a job offered to an engine keeps its ring busy until its fill is queued
-      for (int g = 0; g < NE; g++) if (job_valid[g] && job[g].job.ring < 2) want[job[g].job.ring[0]] = 1;
+      // A job offered to an engine keeps its ring busy in the dispatch itself,
+      // which the window's own busy would hide at the unit's port.
+      for (int g = 0; g < NE; g++) begin
+        if (job_valid[g] && job[g].job.ring < 2) begin
+          want[job[g].job.ring[0]] = 1;
+          if (!dut.u_dispatch.busy_o[job[g].job.ring[0]])
+            error($sformatf("dispatch offers a job of ring %0d but its busy is low", job[g].job.ring));
+        end
+      end
       // the tracker closes the jobs of a ring one edge after its abort ends
       if (!abort[0] && !abort_seen[0] && set_next > cpl_count) want[0] = 1;
       if (!abort[1] && !abort_seen[1] && pbch_next > pbch_cpl_count) want[1] = 1;

@@ -96,8 +96,28 @@ search       Directed and random search sets against a scoreboard written
              LLR error, aborts of either ring in and one cycle after a move,
              a move at the end of the decode beside it, a move beside a held
              result and beside a dropped queue head, and in the small build
-             a job that waits beside a decode and never moves. The move
-             proof's assertions are bound into the dispatch
+             a job that waits beside a decode and never moves. The design's
+             construction store is placed beside the search unit and fed by
+             a construction model that sends each construction's rows after
+             a random delay, every row marked with its key and position.
+             Every prefetch must look its job up in the same cycle with the
+             job's key and ring, every job that an engine takes must come
+             with one fill to its engine and slot from the entry that the job
+             looked up (also after a move), every row that reaches a slot
+             must belong to that slot's job, no store reference or fill
+             may be left once the unit is idle, and a job offered to an
+             engine must keep its ring busy in the dispatch itself. An expected move may be put
+             off only while the job register holds a job or the store's fill
+             queue has no room. Store cases: two candidates of one key in one
+             entry with one construction, DCI sizes 11 and 8 on one candidate
+             at E 108 in two entries that are both built, an abort of two
+             unbound waiting jobs that gives back both references, and five
+             new keys whose jobs are held from starting, where the fifth
+             lookup waits at least 50 cycles and is taken only after a start.
+             The run fails unless jobs shared a construction, a lookup waited
+             for a free entry and, in the large build, a moved job was filled
+             again from its entry. The move proof's assertions are bound into
+             the dispatch
 rrec         Independent model of specification section 6.2 in all three
              modes, saturation at E = 8,192, unaligned addresses, DMA errors,
              back-to-back requests for every engine and slot, several reads
@@ -123,11 +143,40 @@ cons         Every A of 1 to 140 over E from K to 8,192 against the model's
              n_PC^wm values) against a reference written from 38.212, decode
              requests arriving beside a waiting and a running encode, K 164
              with E 100 ending with every free position carrying information,
-             busy from the cycle after the request to the last row, the
+             every row carrying the store entry of its request, the ring's
+             busy from the cycle after an encode request to its last row and
+             never for a decode construction, which belongs to no ring, the
              threshold scan empty from reset to its first start, and the node
              types of every decode role row against the model over DCI sizes
              1 to 140 and PBCH, with every type seen at every node size it
              can have and known-zero leaves inside special nodes
+store        shm_cons_store with a shm_cons behind it, every port checked in
+             every cycle against a model of the entries (key, construction
+             ended, references, queued fills and order of use), and the rows
+             of every fill compared with those that a second shm_cons gives
+             for the same key directly, over twelve keys from A 1 at E 36 to
+             A 140 at E 8,192 and PBCH. The constructions themselves are
+             checked by the cons testbench. Construction requests must carry
+             the key of their miss, in miss order, and fills must start only
+             after their construction ends and run without a gap. Cases: a
+             hit on a complete entry with two references given back in one
+             cycle, a hit during construction with fills to both engines
+             queued while it runs, misses taking the least recently used free
+             entry, a hit held while every entry is referenced until one is
+             freed and a miss then given the freed entry, an entry kept by a
+             queued fill after its job's reference is given back (a new key
+             waits for the first fill to end and takes that entry), DCI sizes
+             11 and 8 at E 108, whose constructions must differ, in two
+             entries with a second lookup of size 11 hitting, reset in the
+             middle of a fill (no row after it, and the key misses again),
+             and 3,000 rounds of random lookups, fills and up to four
+             references given back in one cycle with encode constructions
+             beside, whose rows the store must ignore. No entry may be left
+             referenced or pinned at the end. The run fails unless a hit
+             during construction, a lookup held by a pinned entry, two and
+             four references given back in one cycle, encode rows,
+             back-to-back fills and, in the large build, fills to both
+             engines were seen
 scl          Random jobs of every list size and N against the model's
              fixed-point decoder, every sort's survivors against the model's
              trace and every list-1 decision against the SC function, and the
@@ -369,6 +418,21 @@ window_deep           Sets of 17 to 48 expanded jobs with duplicates, sizes
                       ENG_JOBS and ENG_EARLY exact, ENG_BUSY within its bounds,
                       ENG_MOVED at most the jobs finished plus one per engine
                       (0 in the small build)
+feed_tail             Sets whose long hits (A 140 and A 40 at N 512 and 256)
+                      are dispatched first and leave a third long job waiting
+                      beside one of them while N 128 noise that exits early
+                      follows, nine fixed plans and one random, on the default
+                      bus, at read latency 150 and on a random bus, the two
+                      rules in turn: records and hits against the model in
+                      expansion order, every hidden DCI found, each
+                      candidate's LLR beats read once, ENG_JOBS and ENG_EARLY
+                      exact, ENG_BUSY of each engine within the set's span and
+                      its sum between one cycle a sort and the cycle target of
+                      each decode, ENG_MOVED at most the jobs finished plus one
+                      per engine (0 in the small build), every job of the set
+                      started exactly once and nothing else started, and each
+                      engine's ENG_JOBS equal to its starts. Moves are
+                      reported, not required
 fast_mixed            Search sets and PBCH blocks under backpressure with
                       FAST_DIS set on a random 20% to 60% of descriptors, one
                       set per batch posted again with FAST_DIS inverted (the
@@ -378,6 +442,18 @@ fast_f1               DCI sizes {11, 8}, {8, 11} and {8, 12, 1, 11} at E 108
                       under both rules at lists 1, 2 and 8: an 11-bit DCI with
                       a non-zero bit among a8 to a10 is found at size 11 in
                       every order and never at size 8 (review finding 43)
+fast_reuse_f1         DCI sizes 11 and 8 on every candidate, in both size
+                      orders with a hidden DCI of either size, at lists 2 and
+                      8 under both rules. Candidates at E 108 come back after
+                      E 216 and E 432, whose jobs fill and turn over the four
+                      store entries, and an 11-bit DCI has a 1 among a8 to
+                      a10. Records against the model and every noiseless DCI
+                      found. The stimulus fails unless the model shows that
+                      the other size's construction would change at least one
+                      record of each size. Then a set of A 32 at E 864 (the K
+                      and N of PBCH) beside three PBCH blocks, its noiseless
+                      DCIs found and the PBCH records against the model
+                      (review finding 43)
 fast_corners          The requirements' corner cases and invariants under the
                       fast rule: repetition combining at saturation and
                       all-maximum LLRs at every list size, two RNTIs that
@@ -419,7 +495,8 @@ large build. An engine that is idle with both slots free while the other engine
 has a movable job, and no dispatched job waits, must not stay so for more than
 136 cycles, which is the move limit of 128 cycles plus the status and job
 registers. The wrapper also reports each engine's idle cause in every cycle,
-which the busy tests split.
+which the busy tests split, and each job that an engine takes with its LLR
+address, from which ``feed_tail`` counts the starts.
 
 In every abort test the memory model logs each AR with its cycle, ID, address
 and length, and the cycle and response of each R beat. From this log the test
@@ -440,8 +517,9 @@ The busy threshold of ``abort_hold_other_ring`` is derived from the
 sustained-rate target of 92%, which holds from the first start to the last
 finish. The test's window opens at the ABORT write instead, when the slots of
 the stopped PBCH jobs are empty, so every engine makes one refill that the
-target's window does not contain. A refill is one construction (at most 110
-cycles) and one LLR fetch with rate recovery, about 400 cycles in all, or 2% of
+target's window does not contain. A refill is at most one construction (110
+cycles), which the construction store saves when it already holds the job's
+key, and one LLR fetch with rate recovery, about 400 cycles in all, or 2% of
 the roughly 20,000 cycles that 96 candidates take on two engines. The
 threshold is therefore 90% on every engine, in both builds. The sets use the
 harness's metric limit of 160 at 6 dB rather than point p3, so that the figure
@@ -546,6 +624,21 @@ compares early-exit rules on noise-only candidates and reports figures only.
 decode differently when failed candidates are ranked last, counts the frames
 drawn and the DCIs lost and gained, and checks that its first three frames are
 those of the ``scl`` testbench's case file.
+
+``make feed-model`` (outside CI) runs a cycle model of the decode feed over the
+mix of the busy test. It models the LLR reads with their bursts and latency, the
+LLR buffers, construction with and without the construction store, slot fills
+and both engines. Decode times come from the reference model's decodes on the
+engine's schedule, offset so that a full fast-rule decode at N 512, K 164 and
+list 8 takes the 743 cycles that ``make perf`` measured in the large build. The
+model runs eleven feed variants under the fast rule, and the feed of release 1.0
+also under the bitwise rule, at the busy test's memory settings and at a read
+latency of 150 cycles, over seeds 1 to 21 in both orders. It writes the rate of
+each feed resource, each variant's busy figure and idle split on seed 1, and the
+lowest and mean busy figure with the count below 92% over all seeds to
+``$(BUILD_DIR)/model/feed_model.md``. It reports figures only and checks
+nothing. Its output is the source of the feed tables of specification section
+5.6.
 
 5. Seed regression
 ==================
@@ -687,17 +780,26 @@ formal-dma:cover        as above                       cover, depth 10        Tw
                                                                               closed after a cancel dropped a later one.
 formal-move:prove       shm_search_dispatch, 2         k-induction, depth 4   No tag is in two places among the job register
                         engines, 3 LLR buffers, 32     (smtbmc, Bitwuzla)     and the four slots, in the dispatch's records or
-                        tags                                                  in the engines. A bound job stays in exactly one
-                                                                              place until its release or an abort of its ring.
-                                                                              A job starts once, never on the engine it moved
+                        tags, 4 store entries, with                           in the engines. A bound job stays in exactly one
+                        the construction store                                place until its release or an abort of its ring.
+                        modelled                                              A job starts once, never on the engine it moved
                                                                               from. A move leaves a decoding engine with a
                                                                               loaded job beside it and a predicted rest above
                                                                               128 cycles for an idle engine, and the job is
-                                                                              offered to the slot named.
+                                                                              offered to the slot named. The references of
+                                                                              every store entry balance: the count kept from
+                                                                              lookups and the four return ports equals the
+                                                                              jobs that hold the entry, waiting, in the job
+                                                                              register or in a slot that has not started (an
+                                                                              unlabelled assertion). A fill is offered only
+                                                                              while the store's fill queue has room
+                                                                              (fill_fits), and the watched job's fill names
+                                                                              the entry of its lookup (fill_of_lookup).
 formal-move:cover       as above                       cover, depth 20        A move, one in the cycle in which the decode
                                                                               beside it ends, a moved job released or
                                                                               returning an LLR error from the engine that took
-                                                                              it, and a job that moves back.
+                                                                              it, a moved job filled again from its entry,
+                                                                              and a job that moves back.
 formal-move:feed        as above                       k-induction, depth 12  As prove, and no move while a dispatched job of
                                                        (smtbmc, Bitwuzla)     a ring that is not aborting waits for a slot.
 ======================= ============================== ====================== ================================================
@@ -741,8 +843,13 @@ formal-move:feed        and ring there and in the job copy kept for a move. Each
                         such slot has its result. A killed slot is busy and its ring aborted in the previous
                         cycle. Each busy slot's tag points back to it, and all rings are 0 or 1. The job
                         register targets a free slot. The queue pointers are one-hot, and the tags of
-                        undropped queue entries appear nowhere else. The watched tag's ring, start and move
-                        records agree with where it is.
+                        undropped queue entries appear nowhere else. The watched tag's ring, store entry,
+                        start and move records agree with where it is. A slot whose job the engine model
+                        decodes is either recorded as started or taken in that cycle, another occupied slot
+                        is neither, a taken slot is busy and not started, and at most one slot of an engine
+                        is taken. A busy slot that the engine left without a kill was started or taken. The
+                        fills that the store model counts equal the dispatch's count, at most four and below
+                        four while the job register holds a job.
 formal-progress:job,    The above, the wait counters of section 6.2 at most at their limits, quiet_q at
 formal-progress:maint   most 4, every open entry's recorded FENCE indices equal to the stable producer
                         indices, and the wait of the oldest descriptor plus its remaining time below 60.
@@ -808,9 +915,11 @@ in the shipped design.
   Results are released oldest first, one a cycle, never under an abort of
   their ring. An abort lasts until nothing of its ring is left in the dispatch
   or the engines. The search pool offers no job while its ring aborts, and a
-  fetched job carries a tag not in use. The predicted rest, wait_slot when not
-  movable, the readiness of rate recovery and construction, priorities and the
-  other rings' aborts are free.
+  fetched job carries a tag not in use. The construction store is written as a
+  queue of four fills, whose oldest fill ends when a free input says so, and a
+  reference count for each entry. The predicted rest, wait_slot when not
+  movable, the readiness of rate recovery and of the store's lookup, the entry
+  that a lookup returns, priorities and the other rings' aborts are free.
 
 The latencies of the progress proof are listed in the table below. A limit of
 one cycle means that the answer comes in the cycle of the request or in the
@@ -866,6 +975,11 @@ Dispatch move    move_tag_once, move_launched_kept, move_start_once,          se
                  testbench's file list)
 ================ ============================================================ ==========
 
+The store properties of the move proof (fill_fits, fill_of_lookup and the
+reference balance) have no copy in the bind file. In their place the search
+testbench checks that every fill names the entry of its job's lookup and that
+no store reference or fill is left once the unit is idle (section 2).
+
 The progress assertion is checked only while the simulated environment has
 kept to the latencies of section 6.2 since the tracker was last idle, because
 the bound holds for those latencies only. The regs testbench answers more
@@ -904,7 +1018,10 @@ The proofs have the following limits.
 * The reorder window is proved with 4 entries and the DMA with two bursts in
   flight, against 32 and eight in the shipped builds. The move proof runs the
   dispatch with three LLR buffers, against seven in the large build, and with
-  engines and rate recovery written from the specification.
+  engines, rate recovery and the construction store written from the
+  specification. The store's entry choice and the length of its fills are free
+  there, so the proof shows that references balance but not that an entry holds
+  the right construction, which the store testbench checks.
 * The progress bound of 60 cycles is the largest wait plus remaining time that
   the harness counts, not the longest wait. Bounded runs from reset outside
   ``make formal`` reached a wait of 34 cycles and found none of 40 within 52
@@ -1012,7 +1129,35 @@ stopped by a stop or a start) and m077 (the node's stage and type latched in
 every cycle of an operation) change no value that is read, by the reasons in
 dv/mutants/waived.txt, and were not proved.
 
-The results are given in the table below.
+Ten rows (m079 to m088) were drawn on the construction store and on the lines
+of the dispatch and the construction unit that changed with it. They are listed
+in the table below. Eleven rows of the dispatch, the search unit and the
+construction unit (m016, m031, m036, m038 to m042, m056, m058 and m062) were
+moved with their lines by follow.sh, and the miter of m036 follows the
+dispatch's new store ports.
+
+====== ======================= ================================================ ==========
+Row    File                    Fault                                            Test
+====== ======================= ================================================ ==========
+m079   shm_cons_store.sv       Reset value of run_q (a fill under way) is 1     store-b0
+m080   shm_cons_store.sv       The entry of a missed key is left invalid        store-b0
+m081   shm_cons_store.sv       A lookup hits an entry whose key differs         store-b0
+m082   shm_cons_store.sv       pins_q kept through reset                        store-b0
+m083   shm_cons_store.sv       Parameter and role rows of a fill swap kinds     store-b0
+m084   shm_search_dispatch.sv  A ring's busy raised by the job register's job   search-b0
+                               of the other ring
+m085   shm_search_dispatch.sv  Head entry of the wait queue read from place 1   search-b0
+                               while the head is place 0
+m086   shm_search_dispatch.sv  The entry of a discarded job's reference         search-b0
+                               written to index 4 of the four return ports
+m087   shm_search_dispatch.sv  The valid of a dropped slot's reference driven   search-b0
+                               on return port 3, which the discard drives
+m088   shm_cons.sv             An encode construction's busy raised while the   cons-b0
+                               unit is idle instead of while it runs
+====== ======================= ================================================ ==========
+
+The results of the 77 rows drawn before m079 to m088 are given in the table
+below. The results of the ten new rows are not yet given.
 
 =============================================== ============ ===================== ================
 Figure                                          Result       Target                Make target

@@ -33,8 +33,7 @@ module shm_mutant_m036
     output shm_cons_key_t             look_key_o,
     output logic [SHM_RING_W-1:0]     look_ring_o,
     input  logic [SHM_ENTRY_W-1:0]    look_entry_i,
-    output logic [3:0]                unref_valid_o,
-    output logic [3:0][SHM_ENTRY_W-1:0] unref_entry_o,
+    output logic [3:0][SHM_ENTRY_W:0] unref_o,
     output logic                      fill_valid_o,
     input  logic                      fill_ready_i,
     output shm_store_fill_t           fill_o,
@@ -107,12 +106,15 @@ module shm_mutant_m036
   logic                 unhold_valid;
   logic [SHM_WIN_W-1:0] unhold_tag;
 
-  // The store reads an unref entry only with its valid, so the entries are
-  // compared under their valids.
+  // The store reads an unref entry only with its valid. Each return is
+  // compared as one code, 0 without a valid and else its entry plus 1, so
+  // that no port bit is the bare valid, which would cut the comparison of
+  // the entry from the drop that qualifies it.
+  logic [3:0]                  unref_valid;
   logic [3:0][SHM_ENTRY_W-1:0] unref_entry;
 
   for (genvar i = 0; i < 4; i++) begin : g_unref
-    assign unref_entry_o[i] = unref_valid_o[i] ? unref_entry[i] : '0;
+    assign unref_o[i] = unref_valid[i] ? {1'b0, unref_entry[i]} + 1'b1 : '0;
   end
 
   shm_search_dispatch #(
@@ -144,7 +146,7 @@ module shm_mutant_m036
       .look_key_o        (look_key_o),
       .look_ring_o       (look_ring_o),
       .look_entry_i      (look_entry_i),
-      .unref_valid_o     (unref_valid_o),
+      .unref_valid_o     (unref_valid),
       .unref_entry_o     (unref_entry),
       .fill_valid_o      (fill_valid_o),
       .fill_ready_i      (fill_ready_i),

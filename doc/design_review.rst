@@ -504,8 +504,8 @@ be wrong or a target missed, and Minor otherwise.
      - The store's ready depends on its free entries alone, so the key
        compare only forms the entry number that the dispatched job keeps. A
        job whose key equals an entry's then waits while no entry is free.
-     - ``make synth`` (path reported), ``search`` and ``store`` testbenches
-       (pick changing after a registered lookup)
+     - ``make synth`` (slack of the whole build), ``store`` testbench (a hit
+       and a miss wait while every entry is held)
    * - 49
      - The feed model predicts the chosen feed below 92% in 7 of 42 busy
        figures at the test's memory settings and at most 82.3% at a read
@@ -524,7 +524,7 @@ be wrong or a target missed, and Minor otherwise.
      - Minor
      - Section 5.6 gives the time, and the model adds the store's four
        cycles of latency.
-     - ``store`` testbench (bind to last row), ``make feed-model``
+     - ``make feed-model``
    * - 51
      - Section 5.6 said that no job is dispatched while no entry is free,
        although a job whose key hits is, and it did not say that an entry
@@ -534,8 +534,9 @@ be wrong or a target missed, and Minor otherwise.
      - Section 5.6 gives the rules. With the fix of finding 48 no job of
        either ring is dispatched while no entry is free, whether its key
        equals an entry's or not.
-     - ``store`` testbench (hit with every entry held, entry under
-       construction), ``search`` testbench (PBCH miss ahead of a search hit)
+     - ``store`` testbench (a hit and a miss wait while every entry is held,
+       an entry under construction), ``search`` testbench (a fifth key waits
+       while four entries are held)
    * - 52
      - Finding 43 said that no construction is reused, which the store no
        longer holds.

@@ -22,31 +22,33 @@ Units under 40,000 cells are laid out whole at the size of the large build.
 Rate recovery is laid out whole at the large build's size (120,000 cells with
 its 7 LLR buffers), so that its layout contains the hold of a job's LLR buffer
 until the job starts and the move of a waiting job to the other engine. The
-search unit is laid out whole at 96,000 cells, because the only field that
+search unit is laid out whole at 91,000 cells, because the only field that
 shrinks it (``reorder_depth``) also shortens its critical path through the
 reorder window. The encoder is laid out whole at 124,000 cells, because no
 field of ``shm_cfg_t`` reduces it without removing a feature. The engine is
 laid out whole at 267,000 cells as the small build ships it, engine 0 with its
 sort and CRC units, and its two stage memories on 24 register-file macros.
-shm_top was not laid out, because the small build holds about 591,000 cells
-(``make synth``). The other counts are those of each layout's own synthesis in
+shm_top was not laid out, because the small build holds about 597,000 cells
+(``make synth``). The construction store is laid out whole at 2,200 cells
+around its four register files. The other counts are those of each layout's own synthesis in
 ``make pnr``.
 
 The layouts and their configurations are listed in the table below. Fields
 that are not named have the values of the build given.
 
-=========== ============ ================================================ ===========
-Layout      Top          Configuration                                    Laid out
-=========== ============ ================================================ ===========
-regs        shm_regs     SHM_CFG_LARGE                                    whole
-dma         shm_dma      SHM_CFG_LARGE                                    whole
-cons        shm_cons     SHM_CFG_LARGE                                    whole
-rrec        shm_rrec     SHM_CFG_LARGE (two engines, 7 LLR buffers)       whole
-search      shm_search   SHM_CFG_LARGE                                    whole
-enc         shm_enc      SHM_CFG_LARGE                                    whole
-scl         shm_scl      SHM_CFG_SMALL, engine 0, with shm_sort and       whole
-                         shm_crc
-=========== ============ ================================================ ===========
+=========== ============== ================================================ ===========
+Layout      Top            Configuration                                    Laid out
+=========== ============== ================================================ ===========
+regs        shm_regs       SHM_CFG_LARGE                                    whole
+dma         shm_dma        SHM_CFG_LARGE                                    whole
+cons        shm_cons       SHM_CFG_LARGE                                    whole
+store       shm_cons_store SHM_CFG_LARGE, four fakeregfile_128x64 macros    whole
+rrec        shm_rrec       SHM_CFG_LARGE (two engines, 7 LLR buffers)       whole
+search      shm_search     SHM_CFG_LARGE                                    whole
+enc         shm_enc        SHM_CFG_LARGE                                    whole
+scl         shm_scl        SHM_CFG_SMALL, engine 0, with shm_sort and       whole
+                           shm_crc
+=========== ============== ================================================ ===========
 
 2. Flow settings
 ================
@@ -131,11 +133,12 @@ The size and routing results are listed in the table below.
 Layout      Synthesis Cells    Area (um2) Utilization  DRC   Unrouted   Equivalence
             cells
 =========== ========= ======== ========== ============ ===== ========== =============
-regs        17,987    22,611   2,941      45.3%        0     0          proved
+regs        17,968    22,911   2,961      45.6%        0     0          proved
 dma         20,091    29,525   3,632      50.4%        0     0          proved (1)
-cons        22,850    25,694   3,043      42.8%        0     0          proved
+cons        22,808    25,680   3,041      42.8%        0     0          proved
+store       2,216     5,570    1,653      23.1%        0     0          proved
 rrec        119,577   136,883  18,664     42.9%        0     0          proved
-search      96,307    128,455  16,791     47.5%        0     0          proved
+search      91,357    121,838  16,499     47.4%        0     0          proved
 enc         123,521   150,879  20,258     44.6%        0     0          proved
 scl         266,599   341,227  43,490     46.0%        0     0          proved
 =========== ========= ======== ========== ============ ===== ========== =============
@@ -150,11 +153,12 @@ picoseconds.
 =========== ================ ============== ================ ==============
 Layout      WC setup         WC hold        BC setup         BC hold
 =========== ================ ============== ================ ==============
-regs        692.9 / 0.0      50.7 / 0.0     1,374.1 / 0.0    15.4 / 0.0
+regs        695.5 / 0.0      42.3 / 0.0     1,358.8 / 0.0    15.4 / 0.0
 dma         762.8 / 0.0      52.7 / 0.0     1,120.0 / 0.0    11.3 / 0.0
-cons        987.4 / 0.0      47.3 / 0.0     1,374.8 / 0.0    10.8 / 0.0
+cons        1,021.8 / 0.0    46.4 / 0.0     1,372.9 / 0.0    10.6 / 0.0
+store       901.7 / 0.0      48.0 / 0.0     1,190.7 / 0.0    15.3 / 0.0
 rrec        691.6 / 0.0      56.8 / 0.0     1,091.0 / 0.0    14.8 / 0.0
-search      242.2 / 0.0      50.8 / 0.0     883.0 / 0.0      11.7 / 0.0
+search      146.8 / 0.0      50.0 / 0.0     830.9 / 0.0      11.7 / 0.0
 enc         593.8 / 0.0      45.1 / 0.0     1,168.9 / 0.0    9.6 / 0.0
 scl         370.4 / 0.0      48.4 / 0.0     1,126.2 / 0.0    10.8 / 0.0
 =========== ================ ============== ================ ==============
@@ -163,12 +167,16 @@ The synthesis cell counts are those of the layout's own synthesis run. The
 difference to the routed count is mostly hold buffers at BC and the taps.
 
 The area and utilization of scl include its 24 macros (2,451 um2). No
-layout had an antenna violation or an open. The cons and scl rows are those of
-this revision, with fast decoding, laid out again by ``make pnr`` (targets
-``pnr-cons`` and ``pnr-scl``, three cores, ``PNR_CORES=3``). The other rows
-were laid out on the RTL of release 1.0, whose units outside construction and
-the engine changed here only by the FAST_DIS field of the descriptors and
-decode jobs, and were not laid out again. The engine layout of release 1.0 gave
+layout had an antenna violation or an open. The regs, cons, store, search and
+enc rows are those of this revision, laid out by ``make pnr`` (targets
+``pnr-regs``, ``pnr-cons``, ``pnr-store``, ``pnr-search`` and ``pnr-enc``, two
+cores, ``PNR_CORES=2``), because their RTL changed. The enc layout gave the
+same figures as before, because only the type of its construction rows
+changed. The store's core is sized at 20% utilization (``syn/config.mk``), so
+that its four register files fit two to a column. The scl row is that of the
+revision before the store, with fast decoding, and the dma and rrec rows were
+laid out on the RTL of release 1.0. The RTL of these three units did not change
+since, and they were not laid out again. The engine layout of release 1.0 gave
 132 power-grid warnings, each a missing VDD via from M4 to M5 on the M5 stripe
 at the right core edge beside the right column of register files. The engine
 layout of this revision gave none of these, and one warning that the macro

@@ -1156,14 +1156,19 @@ m088   shm_cons.sv             An encode construction's busy raised while the   
                                unit is idle instead of while it runs
 ====== ======================= ================================================ ==========
 
-The results of the 77 rows drawn before m079 to m088 are given in the table
-below. The results of the ten new rows are not yet given.
+Row m084 survived the search testbench at first, because the window's own busy
+hides the dispatch's at the unit's port. The testbench now checks the
+dispatch's busy for every job it offers to an engine, which kills it. The miter
+of m036 compares the dispatch's store reference returns as one code each, zero
+without a valid, because the store reads an entry only with its valid.
+
+The results of all rows are given in the table below.
 
 =============================================== ============ ===================== ================
 Figure                                          Result       Target                Make target
 =============================================== ============ ===================== ================
-Rows in the table                               77           30 or more            ``make mutants``
-Killed                                          68           every row not proved  ``make mutants``
+Rows in the table                               87           30 or more            ``make mutants``
+Killed                                          78           every row not proved  ``make mutants``
                                                              or waived
 Proved equivalent                               7            every survivor        ``make mutants``
 Waived                                          2            at most 2             ``make mutants``

@@ -36,7 +36,8 @@ module shm_fv_dma
       write_bursts:  8,
       reorder_depth: 16,
       ring_jobs:     4,
-      llr_buffers:   3
+      llr_buffers:   3,
+      cons_entries:  4
   };
 
   localparam int unsigned Clients = SHM_RD_CLIENTS;

@@ -50,7 +50,8 @@ module shm_fv_llr
       write_bursts:  8,
       reorder_depth: 16,
       ring_jobs:     4,
-      llr_buffers:   3
+      llr_buffers:   3,
+      cons_entries:  4
   };
 
   localparam int unsigned NP = SHM_PATHS;

@@ -51,7 +51,8 @@ module shm_fv_window
       write_bursts:  8,
       reorder_depth: 4,
       ring_jobs:     4,
-      llr_buffers:   3
+      llr_buffers:   3,
+      cons_entries:  4
   };
 
   localparam int unsigned Depth = CFG.reorder_depth;

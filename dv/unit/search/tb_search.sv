@@ -1642,7 +1642,9 @@ module tb_search;
   int            fills_out      [2] = '{0, 0};
   bit            fill_ring      [$];
 
-  always @(posedge clk) begin
+  // Reset is taken as the construction unit takes it, at once, so that no
+  // row formed in the cycle of the reset reaches the store after it.
+  always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cq_ready <= 1'b0;
       cw_valid <= 1'b0;

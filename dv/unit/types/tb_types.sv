@@ -460,7 +460,7 @@ module tb_types
 
     // identity
     read_check(ID, 32'h5348_4D53, "ID");
-    read_check(VERSION, 32'h0001_0000, "VERSION");
+    read_check(VERSION, 32'h0001_0001, "VERSION");
     read_check(BUILD_REG, (BUILD == 0) ? 32'h0008_2002 : 32'h0008_0801, "BUILD");
     read_check(STATUS, 32'h1, "STATUS after reset");
 

@@ -151,8 +151,7 @@ test: harness-test unit-tests header-check model-test
 -include dv/regress.mk
 -include syn/pnr.mk
 
-# Vectors that the tests and the coverage runs share. CI makes them before
-# the two targets run side by side, so that they are not written twice at once.
+# vectors that the tests and the coverage runs share
 vectors: $(addprefix $(BUILD_DIR)/vectors/,dci_al8_al16.txt uci_stages.txt pbch_frames.txt)
 
 ifeq ($(wildcard dv/model/model.mk),)

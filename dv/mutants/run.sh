@@ -290,93 +290,33 @@ launch() {
   pids+=($!)
 }
 
-# -----------------------------------------------------------------------------
-# Job slots
-# -----------------------------------------------------------------------------
-
-# Under make -j the runs draw on the job slots of make itself, which make 4.4
-# passes as a named pipe, so that they share the cores with the targets that
-# run beside them. The first run takes the slot of this script. Without a pipe
-# up to JOBS runs go at once.
-slots=
-if [[ ${MAKEFLAGS:-} =~ --jobserver-auth=fifo:([^[:space:]]+) && -p ${BASH_REMATCH[1]} ]]; then
-  exec {slots}<> "${BASH_REMATCH[1]}"
-fi
-held=()
-
-# hands back the slots of ended runs, keeping one for each run but the first
-slot_return() {
-  local running
-  running=$(jobs -rp | wc -l)
-  while ((${#held[@]} > 0 && ${#held[@]} >= running)); do
-    printf '%s' "${held[-1]}" >&"$slots"
-    unset 'held[-1]'
-  done
-}
-
-# waits until one more run may start
-slot_wait() {
-  local running token
-  while :; do
-    slot_return
-    running=$(jobs -rp | wc -l)
-    if ((running >= jobs)); then
-      wait -n
-    elif ((running == 0)) || [[ -z $slots ]]; then
-      return 0
-    elif IFS= LC_ALL=C read -r -n 1 -d '' -t 0.5 -u "$slots" token; then
-      held+=("$token")
-      return 0
-    fi
-  done
-}
-
-# -----------------------------------------------------------------------------
-# Queue
-# -----------------------------------------------------------------------------
-
-# A mutant waits for the run of its test without a fault, and is not run at
+# a mutant waits for the run of its test without a fault, and is not run at
 # all when that run fails. The outcomes of an earlier run go first, because a
-# mutant must not start from them. Runs without a fault and proofs start in
-# queue order. Of the mutants whose test is ready, those of the test whose
-# build took longest go first, because a mutant rebuilds much of it and the
-# longest ones would otherwise be left to the end.
+# mutant must not start from them.
 while read -r test; do
   rm -rf "${out:?}/base-$test"
 done <<< "$tests"
-declare -A base_seconds=()
+running=0
 wall_started=$SECONDS
 while ((${#queue[@]})); do
-  slot_wait
-
   picked=-1
-  best=-1
-  for index in "${!queue[@]}"; do
-    IFS=$'\t' read -r name file line old new test <<< "${queue[$index]}"
-    if [[ $file == - ]]; then
-      picked=$index
-      break
-    fi
-    # the run without a fault writes its seconds last
-    if [[ -z ${base_seconds[$test]:-} ]]; then
-      [[ -f $out/base-$test/seconds ]] || continue
-      read -r seconds < "$out/base-$test/seconds" || continue
-      [[ $seconds =~ ^[0-9]+$ ]] || continue
-      base_seconds[$test]=$seconds
-    fi
-    if ((base_seconds[$test] > best)); then
-      picked=$index
-      best=${base_seconds[$test]}
-    fi
-  done
+  if ((running < jobs)); then
+    for index in "${!queue[@]}"; do
+      IFS=$'\t' read -r name file line old new test <<< "${queue[$index]}"
+      if [[ $file == - || -f $out/base-$test/outcome ]]; then
+        picked=$index
+        break
+      fi
+    done
+  fi
 
   if ((picked < 0)); then
-    if [[ -z $(jobs -rp) ]]; then
+    if ((running == 0)); then
       echo "mutants: no run can start, the queue is stuck" >&2
       break
     fi
-    slot_return
     wait -n
+    running=$((running - 1))
     continue
   fi
 
@@ -391,9 +331,9 @@ while ((${#queue[@]})); do
     continue
   fi
   launch "$name" "$file" "$line" "$old" "$new" "$test"
+  running=$((running + 1))
 done
 wait
-slot_return
 trap - INT TERM
 wall_seconds=$((SECONDS - wall_started))
 

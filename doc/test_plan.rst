@@ -993,10 +993,11 @@ beats at its offset, which is more than the proof's byte pattern per client.
 ----------------------
 
 Every task passes. The run time of each task is printed in the summary of
-``make formal``. The whole target, with its eight simulation runs, took 243 s
-at ``-j8`` on 8 cores in the CI run that the README gives. The lazy-copy
-proof's tasks took 89 s (prove) and 115 s (cover), and the longest task in
-that run was formal-move:cover (230 s).
+``make formal``. In a CI run of this revision's RTL and proofs (commit
+4f110a8), which ran the six targets side by side on a loaded machine, the
+lazy-copy proof's tasks took 38 s (prove) and 93 s (cover), and the longest
+task was formal-move:feed (590 s), which now carries the store model. The whole
+target took 243 s in the previous revision's CI run, before the store.
 
 The realignment FIFO of each DMA read client has one place more than the burst
 limit. An entry is popped one cycle after the last burst of its request
@@ -1162,7 +1163,11 @@ dispatch's busy for every job it offers to an engine, which kills it. The miter
 of m036 compares the dispatch's store reference returns as one code each, zero
 without a valid, because the store reads an entry only with its valid.
 
-The results of all rows are given in the table below.
+The results of all rows are given in the table below. The ten new rows and the
+eleven that moved were run with dv/mutants/run.sh on the RTL of this revision.
+The other 66 rows, whose lines did not change, carry the results of the
+previous revision's ``make mutants``, because this revision's CI run had not
+reached ``make mutants`` when the revision was submitted.
 
 =============================================== ============ ===================== ================
 Figure                                          Result       Target                Make target
@@ -1210,31 +1215,29 @@ was hit, or when a cover point has no hit or is missing from the data.
 -----------
 
 The figures below are those of ``make coverage`` in the CI run of this
-revision on a clean clone (seed 1), over the unit testbenches and the
-top-level tests of both builds. That run stopped at an exclusion whose line
-had moved to shm_scl_cycles.sv, so the report was run again on the same
-coverage data with the corrected exclusions, which this revision holds. Lines
-and branches are counted after the exclusions of section 8.3, and 283 lines
-and 272 branch arms are left out as not counted by the simulator.
+revision on a clean clone (commit 76cd761, seed 1), over the unit testbenches
+and the top-level tests of both builds. The construction store is counted with
+cons. Lines and branches are counted after the exclusions of section 8.3, and
+283 lines and 272 branch arms are left out as not counted by the simulator.
 
 ======== ============= ========= ================ ========= ==============
 Unit     Lines         Lines %   Branch arms      Arms %    Make target
 ======== ============= ========= ================ ========= ==============
 common   139 of 139    100.0%    81 of 81         100.0%    make coverage
-cons     498 of 498    100.0%    181 of 182       99.5%     make coverage
+cons     670 of 670    100.0%    246 of 247       99.6%     make coverage
 dma      235 of 235    100.0%    99 of 99         100.0%    make coverage
 enc      760 of 760    100.0%    378 of 380       99.5%     make coverage
 regs     527 of 527    100.0%    310 of 310       100.0%    make coverage
 rrec     324 of 324    100.0%    126 of 126       100.0%    make coverage
 scl      1067 of 1081  98.7%     458 of 470       97.4%     make coverage
-search   849 of 849    100.0%    308 of 309       99.7%     make coverage
+search   897 of 897    100.0%    321 of 322       99.7%     make coverage
 top      4 of 4        100.0%    none             -         make coverage
 pkg      none          -         none             -         make coverage
-Total    4403 of 4417  99.7%     1941 of 1957     99.2%     make coverage
+Total    4623 of 4637  99.7%     2019 of 2035     99.2%     make coverage
 ======== ============= ========= ================ ========= ==============
 
 All 135 cover points were hit. The code that stays uncovered is listed with
-its reasons in section 8.5. ``make coverage`` took 1,397 s at ``-j8`` on 8
+its reasons in section 8.5. ``make coverage`` took 731 s at ``-j8`` on 8
 cores in that CI run, most of it in the two harness builds with coverage.
 ``make test`` keeps its own builds, because the coverage builds run the tests
 three to five times slower.

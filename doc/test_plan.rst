@@ -993,11 +993,10 @@ beats at its offset, which is more than the proof's byte pattern per client.
 ----------------------
 
 Every task passes. The run time of each task is printed in the summary of
-``make formal``. In a CI run of this revision's RTL and proofs (commit
-4f110a8), which ran the six targets side by side on a loaded machine, the
-lazy-copy proof's tasks took 38 s (prove) and 93 s (cover), and the longest
-task was formal-move:feed (590 s), which now carries the store model. The whole
-target took 243 s in the previous revision's CI run, before the store.
+``make formal``. The whole target, with its eight simulation runs, took 299 s
+at ``-j8`` on 8 cores in the CI run that the README gives (commit 76cd761), and
+the longest tasks were formal-move:feed (295 s) and formal-move:cover (251 s),
+which now carry the store model.
 
 The realignment FIFO of each DMA read client has one place more than the burst
 limit. An entry is popped one cycle after the last burst of its request

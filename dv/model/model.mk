@@ -73,12 +73,13 @@ rank-study: $(MODEL_BUILD)/shm_model_test
 
 # Outside CI. Schedule model of the decode feed in the busy test.
 FEED_MODEL_OUT ?= $(MODEL_BUILD)/feed_model.md
+FEED_SRCS      := $(MODEL_DIR)/shm_feed_mix.cpp $(MODEL_DIR)/shm_feed_test.cpp
 
-$(MODEL_BUILD)/shm_feed_test: $(MODEL_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/shm_feed_test.cpp
+$(MODEL_BUILD)/shm_feed_test: $(MODEL_SRCS) $(MODEL_HDRS) $(FEED_SRCS) $(MODEL_DIR)/shm_feed.h
 	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_FLAGS) -o $@ $(MODEL_SRCS) $(MODEL_DIR)/shm_feed_test.cpp
+	$(MODEL_CXX) $(MODEL_FLAGS) -o $@ $(MODEL_SRCS) $(FEED_SRCS)
 
 .PHONY: feed-model
 feed-model: $(MODEL_BUILD)/shm_feed_test
-	$(MODEL_BUILD)/shm_feed_test --seeds 21 --threads 2 --out $(FEED_MODEL_OUT)
+	$(MODEL_BUILD)/shm_feed_test --seeds 21 --threads 3 --out $(FEED_MODEL_OUT)
 	cat $(FEED_MODEL_OUT)

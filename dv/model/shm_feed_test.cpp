@@ -14,253 +14,114 @@
 #include <thread>
 #include <vector>
 
-#include "shm_ee_settings.h"
-#include "shm_model.h"
+#include "shm_feed.h"
 
-using namespace shm;
+using namespace feed;
 
 namespace {
-
-// =============================================================================
-// Draws
-// =============================================================================
-
-uint64_t mix(uint64_t x) {
-  x += 0x9E3779B97F4A7C15ull;
-  x = (x ^ (x >> 30)) * 0xBF58476D1CE4E5B9ull;
-  x = (x ^ (x >> 27)) * 0x94D049BB133111EBull;
-  return x ^ (x >> 31);
-}
-
-struct Draw {
-  uint64_t state;
-  explicit Draw(uint64_t seed) : state(mix(seed)) {}
-  uint64_t next() { return state = mix(state); }
-  uint32_t below(uint32_t n) { return static_cast<uint32_t>(next() % n); }
-  int      range(int lo, int hi) { return lo + static_cast<int>(next() % static_cast<uint64_t>(hi - lo + 1)); }
-  bool     percent(int p) { return below(100) < static_cast<uint32_t>(p); }
-};
-
-// =============================================================================
-// Engine cycles
-// =============================================================================
-
-// Same schedule as the early-exit study: 32 f/g elements per path, 20 cycles
-// for start and selection.
-constexpr int kElements = 32;
-
-std::vector<double> bitwise_at(const Construction& c) {
-  const int n = c.g.n_log;
-  const int N = c.g.N;
-  std::vector<double> at(N);
-  double t   = 20;
-  auto   ops = [&](int depth) {
-    const int outputs = 1 << (n - depth - 1);
-    if (outputs > 1) t += (outputs + kElements - 1) / kElements;
-  };
-  for (int i = 0; i < N; ++i) {
-    int start = 0;
-    if (i > 0) {
-      const int diff  = i ^ (i - 1);
-      int       width = 0;
-      while ((diff >> width) != 0) ++width;
-      ops(n - width);
-      start = n - width + 1;
-    }
-    for (int d = start; d < n; ++d) ops(d);
-    if (i % 2 == 0) t += 1;
-    if (c.role[i] == kInfo) t += 4;
-    if (i % 2 == 1 && (c.role[i] == kInfo || c.role[i - 1] == kInfo)) t += 1;
-    at[i] = t;
-  }
-  return at;
-}
-
-int splits_of(int type, int M, int list) {
-  switch (type) {
-    case kNodeRep:   return 1;
-    case kNodeRate1: return std::min(list - 1, M);
-    case kNodeSpc:   return std::min(list, M) - 1;
-    default:         return 0;
-  }
-}
-
-std::vector<double> fast_at(const Construction& c, int list) {
-  std::vector<double> at(c.g.N);
-  double t = 20;
-  std::function<void(int, int)> walk = [&](int stage, int index) {
-    const int M     = 1 << stage;
-    const int first = index * M;
-    if (stage <= kNodeLog) {
-      const int  type  = node_type(c, stage, index);
-      const bool whole = type == kNodeRate0 || (list > 1 && type != kNodeNone);
-      if (whole) {
-        t += (type == kNodeRate1 || type == kNodeSpc) ? 2 : 1;
-        t += 4 * splits_of(type, M, list);
-        if (type != kNodeRate0) t += 1;
-        for (int i = first; i < first + M; ++i) at[i] = t;
-        return;
-      }
-    }
-    if (stage == 1) {
-      t += 1;
-      for (int i = first; i < first + 2; ++i) {
-        if (c.role[i] == kInfo) t += 4;
-        if (i == first + 1 && (c.role[i] == kInfo || c.role[i - 1] == kInfo)) t += 1;
-        at[i] = t;
-      }
-      return;
-    }
-    const int step = (M / 2 + kElements - 1) / kElements;
-    t += step;
-    walk(stage - 1, 2 * index);
-    t += step;
-    walk(stage - 1, 2 * index + 1);
-  };
-  walk(c.g.n_log, 0);
-  return at;
-}
-
-// Engine's remaining-time prediction at start, as the cycle counter forms it
-// from N and K with the bitwise schedule.
-int predict_start(int n_log, int k) {
-  int total = (1 << (n_log - 1)) + 5 * k + 16;
-  for (int s = 2; s <= 9; s++) {
-    if (s > n_log) continue;
-    int rows = ((1 << (s - 1)) > kElements) ? (1 << (s - 1)) / kElements : 1;
-    if (s == n_log || s > 6) rows += 2;
-    total += rows << (n_log - s + 1);
-  }
-  return total;
-}
-
-// =============================================================================
-// Job mix
-// =============================================================================
-
-struct Job {
-  int      e, N, n_log, k;
-  bool     dci;
-  bool     hit;
-  int      beats;        // AXI beats of the LLR read
-  int      bursts;       // bursts as the DMA splits it at 256-byte lines
-  int      first_beats;  // beats of the first burst
-  int      cycles[2];    // engine cycles, fast and bitwise rule
-  int      full[2];      // the same without early exit
-  int      predict;      // remaining prediction at start
-};
-
-struct Settings {
-  double fast_offset = 0;   // added to the schedule's fast decode cycles
-  double bit_offset  = 0;   // added to the schedule's bitwise decode cycles
-  double exit_extra  = 20;  // added to a decode that ends by early exit
-};
-
-Settings g_settings;
-
-constexpr int kJobs = 48;
-
-// The harness's set: a third each at E 108, 216 and 432, the fourth of every
-// eight hiding a DCI, shuffled in order 1. Its LLR bytes come from this
-// program's own draws, so stopping points differ job by job from the harness.
-std::vector<Job> make_jobs(int seed, int order) {
-  const EePoint& p3 = kEePoint[2];
-  Draw draw(static_cast<uint64_t>(seed) * 7919 + 4100 + order);
-  struct Plan { int e; bool dci; };
-  std::vector<Plan> plans;
-  const int levels[3] = {108, 216, 432};
-  for (int level = 0; level < 3; level++)
-    for (int c = 0; c < 16; c++) plans.push_back({levels[level], c % 8 == 3});
-  if (order == 1)
-    for (size_t i = plans.size() - 1; i > 0; i--) std::swap(plans[i], plans[draw.below(static_cast<uint32_t>(i + 1))]);
-
-  const uint16_t rnti = static_cast<uint16_t>(draw.next());
-  uint32_t       next_addr = 0;
-  std::vector<Job> jobs;
-  for (const auto& plan : plans) {
-    Job job{};
-    job.e   = plan.e;
-    job.dci = plan.dci;
-    const Construction c = construct(40, plan.e);
-    job.N     = c.g.N;
-    job.n_log = c.g.n_log;
-    job.k     = c.K;
-
-    // layout as the harness's arena takes it
-    const uint32_t offset = draw.below(16);
-    next_addr             = ((next_addr + 15) / 16) * 16 + offset;
-    const uint32_t addr   = next_addr;
-    next_addr += plan.e + 16;
-    const uint32_t first_beat = addr / 16;
-    const uint32_t last_beat  = (addr + plan.e - 1) / 16;
-    job.beats                 = static_cast<int>(last_beat - first_beat + 1);
-    job.first_beats           = std::min<int>(job.beats, 16 - static_cast<int>(first_beat % 16));
-    job.bursts                = 1 + (job.beats - job.first_beats + 15) / 16;
-
-    std::vector<uint8_t> llrs;
-    if (plan.dci) {
-      std::vector<uint8_t> payload(40);
-      for (auto& bit : payload) bit = draw.next() & 1u;
-      llrs = bpsk_awgn_llr(encode_dci(payload, rnti, plan.e), p3.snr_db, draw.next(), p3.scale);
-    } else {
-      std::vector<uint8_t> bits(plan.e);
-      for (auto& bit : bits) bit = draw.next() & 1u;
-      llrs = bpsk_awgn_llr(bits, p3.snr_db, draw.next(), p3.scale);
-    }
-
-    for (int rule = 0; rule < 2; rule++) {
-      DecodeJob dj{};
-      dj.llr_bytes    = llrs;
-      dj.A            = 40;
-      dj.rnti[0]      = rnti;
-      dj.rnti_en      = 1;
-      dj.list         = 8;
-      dj.ee_dis       = false;
-      dj.fast_dis     = rule == 1;
-      dj.metric_limit = rule ? p3.limit : p3.limit_fast;
-      const auto res  = decode(dj);
-      const auto at   = rule ? bitwise_at(c) : fast_at(c, 8);
-      const double offset_cycles = rule ? g_settings.bit_offset : g_settings.fast_offset;
-      const double extra = res.stop_bit < c.g.N - 1 ? g_settings.exit_extra : 0;
-      job.cycles[rule]   = static_cast<int>(std::lround(at[res.stop_bit] + offset_cycles + extra));
-      job.full[rule]   = static_cast<int>(std::lround(at.back() + offset_cycles));
-      if (rule == 0) job.hit = res.hit;
-    }
-    job.predict = predict_start(job.n_log, job.k);
-    jobs.push_back(job);
-  }
-  return jobs;
-}
 
 // =============================================================================
 // Feed variants
 // =============================================================================
 
 struct Variant {
-  const char* name;
-  bool store;          // construction store, looked up at dispatch
-  bool bind_at_start;  // pending list, copies in both engines, no move
-  bool move;           // release 1.0 move of a waiting job
-  int  buffers;
-  int  lanes;          // LLRs a cycle of a slot fill
-  int  store_entries;
-  bool copy;           // the move loads a copy and leaves the job where it waits
+  std::string name;
+  bool store         = true;   // construction store, looked up at dispatch
+  bool bind_at_start = false;  // pending list, copies in both engines, no move
+  bool move          = true;   // move of a waiting job
+  int  buffers       = 7;
+  int  lanes         = 16;     // LLRs a cycle of a slot fill
+  int  rows          = 1;      // construction rows a cycle of a slot fill
+  int  store_entries = 4;
+  bool copy          = false;  // the move loads a copy and leaves the job where it waits
+  int  window        = 32;     // reorder window, jobs
+  int  pick_latency  = 0;      // cycles from expansion to a job the pick sees
+  int  slots         = 2;      // slots an engine, 3 bounds fills overlapping the decode
+  int  start_gap     = -1;     // decode end to the next start, -1 takes the timing's
+  int  burst         = 16;     // beats of an LLR burst at most
+  bool tight         = false;  // rest predicted from the fast schedule's node counts
+  int  move_min      = 128;    // predicted rest above which a job moves
+  bool prefer_stored = false;  // pick prefers a stored construction among equal N
+  bool share_read    = false;  // a candidate's second job takes the first job's LLR bytes
+  unsigned features  = 0;
 };
 
-const Variant kVariants[] = {
-    {"V0 release 1.0",                      false, false, true,  7, 16, 0, false},
-    {"V1 V0 + store",                       true,  false, true,  7, 16, 4, false},
-    {"V2 store + bind at start",            true,  true,  false, 7, 16, 4, false},
-    {"V3 V2 + 32-LLR fill",                 true,  true,  false, 7, 32, 4, false},
-    {"V4 V2 + 9 buffers",                   true,  true,  false, 9, 16, 4, false},
-    {"V5 V2 + 32-LLR fill + 9 buffers",     true,  true,  false, 9, 32, 4, false},
-    {"V6 V1 without move",                  true,  false, false, 7, 16, 4, false},
-    {"V7 V1 + 32-LLR fill",                 true,  false, true,  7, 32, 4, false},
-    {"V8 V1 + 32-LLR fill + 9 buffers",     true,  false, true,  9, 32, 4, false},
-    {"V9 V1 with copy for move",            true,  false, true,  7, 16, 4, true},
-    {"V10 V9 + 32-LLR fill",                true,  false, true,  7, 32, 4, true},
+// Release 1.0 study, on the test mix only
+std::vector<Variant> legacy_variants() {
+  std::vector<Variant> list;
+  auto add = [&](const char* name, bool store, bool bind, bool move, int buffers, int lanes, bool copy) {
+    Variant v;
+    v.name          = name;
+    v.store         = store;
+    v.bind_at_start = bind;
+    v.move          = move;
+    v.buffers       = buffers;
+    v.lanes         = lanes;
+    v.store_entries = store ? 4 : 0;
+    v.copy          = copy;
+    list.push_back(v);
+  };
+  add("V0 release 1.0",                  false, false, true,  7, 16, false);
+  add("V1 V0 + store",                   true,  false, true,  7, 16, false);
+  add("V2 store + bind at start",        true,  true,  false, 7, 16, false);
+  add("V3 V2 + 32-LLR fill",             true,  true,  false, 7, 32, false);
+  add("V4 V2 + 9 buffers",               true,  true,  false, 9, 16, false);
+  add("V5 V2 + 32-LLR fill + 9 buffers", true,  true,  false, 9, 32, false);
+  add("V6 V1 without move",              true,  false, false, 7, 16, false);
+  add("V7 V1 + 32-LLR fill",             true,  false, true,  7, 32, false);
+  add("V8 V1 + 32-LLR fill + 9 buffers", true,  false, true,  9, 32, false);
+  add("V9 V1 with copy for move",        true,  false, true,  7, 16, true);
+  add("V10 V9 + 32-LLR fill",            true,  false, true,  7, 32, true);
+  return list;
+}
+
+// Feed rework features, each added to release 1.1 (V1)
+enum Feature : unsigned {
+  kWindow64 = 1u << 0,   // 64-job window, pick over it 2 cycles late
+  kPick1    = 1u << 1,   // the same pick 1 cycle late
+  kFill32   = 1u << 2,   // 32 LLRs and two construction rows a cycle
+  kSlot3    = 1u << 3,   // third slot, the bound of fills overlapping the decode
+  kGap1     = 1u << 4,   // next start in the cycle after a decode ends
+  kGap0     = 1u << 5,   // next start overlapped with the last steps
+  kBurst64  = 1u << 6,   // LLR bursts of up to 64 beats
+  kTight    = 1u << 7,   // rest predicted from node counts, move above 64
+  kStore8   = 1u << 8,
+  kStore16  = 1u << 9,
+  kPrefer   = 1u << 10,  // registered hit bits, stored construction first among equal N
+  kShare    = 1u << 11,  // one LLR read for both sizes of a candidate
 };
-constexpr int kVariantCount = sizeof(kVariants) / sizeof(kVariants[0]);
+constexpr int kFeatureCount = 12;
+const char* const kFeatureName[kFeatureCount] = {"W64", "W64/1", "F32", "S3", "G1", "G0",
+                                                 "B64", "T",     "E8",  "E16", "P", "R"};
+
+Variant feature_variant(unsigned features) {
+  Variant v;
+  v.features = features;
+  if (features == 0) v.name = "release 1.1";
+  for (int f = 0; f < kFeatureCount; f++)
+    if (features & (1u << f)) v.name += (v.name.empty() ? "" : " + ") + std::string(kFeatureName[f]);
+  if (features & (kWindow64 | kPick1)) {
+    v.window       = 64;
+    v.pick_latency = (features & kPick1) ? 1 : 2;
+  }
+  if (features & kFill32) {
+    v.lanes = 32;
+    v.rows  = 2;
+  }
+  if (features & kSlot3) v.slots = 3;
+  if (features & kGap1) v.start_gap = 1;
+  if (features & kGap0) v.start_gap = 0;
+  if (features & kBurst64) v.burst = 64;
+  if (features & kTight) {
+    v.tight    = true;
+    v.move_min = 64;
+  }
+  if (features & kStore8) v.store_entries = 8;
+  if (features & kStore16) v.store_entries = 16;
+  if (features & kPrefer) v.prefer_stored = true;
+  if (features & kShare) v.share_read = true;
+  return v;
+}
 
 struct Memory {
   int latency_min, latency_max;
@@ -279,6 +140,7 @@ struct Outcome {
   double lowest        = 0;
   int    lowest_engine = 0;
   long   span          = 0;
+  int    jobs          = 0;
   int    moves         = 0;
   int    passes        = 0;
   int    dual_passes   = 0;
@@ -287,11 +149,9 @@ struct Outcome {
 };
 
 constexpr int  kEngines      = 2;
-constexpr int  kSlots        = 2;
-constexpr int  kWindow       = 32;
+constexpr int  kSlotsMax     = 3;
 constexpr int  kReadsInFlight = 8;
 constexpr int  kConsDepth    = 4;
-constexpr int  kMoveMin      = 128;
 constexpr long kNever        = -1;
 
 // Settings that the busy figures were calibrated with (see the report).
@@ -322,7 +182,7 @@ struct Op {
 class Schedule {
  public:
   Schedule(const Variant& variant, const Memory& memory, const std::vector<Job>& jobs, int rule, uint64_t seed)
-      : v_(variant), mem_(memory), jobs_(jobs), rule_(rule), draw_(seed) {}
+      : v_(variant), mem_(memory), jobs_(jobs), rule_(rule), draw_(seed), jobs_count_(static_cast<int>(jobs.size())) {}
 
   Outcome run();
 
@@ -336,7 +196,7 @@ class Schedule {
     long ready_at = 0;
   };
   struct Engine {
-    Slot slots[kSlots];
+    Slot slots[kSlotsMax];
     int  decoding   = -1;  // slot
     long end        = 0;
     long start      = 0;
@@ -350,9 +210,12 @@ class Schedule {
     long ready;
   };
   struct StoreEntry {
+    int  a        = -1;
     int  e        = -1;
-    long ready    = kNever;
+    int  N        = 0;
+    bool building = false;
     long used     = 0;
+    int  users    = 0;  // dispatched jobs not yet started
   };
 
   const Variant&          v_;
@@ -361,10 +224,11 @@ class Schedule {
   int                     rule_;
   Draw                    draw_;
   long                    now_ = 0;
+  int                     jobs_count_;
 
   // job state
   std::vector<long> expanded_at_, dispatched_, filled_at_, started_, done_;
-  std::vector<int>  beats_left_, store_of_, moves_;
+  std::vector<int>  beats_left_, store_of_, moves_, share_of_;
   int               expand_next_ = 0;
   long              expand_at_   = 0;
   int               retired_     = 0;
@@ -391,6 +255,17 @@ class Schedule {
   Outcome out_;
 
   int  decode_cycles(int job) const { return jobs_[job].cycles[rule_]; }
+  int  start_gap() const { return v_.start_gap >= 0 ? v_.start_gap : g_timing.start_gap; }
+  int  stored(int job) const {
+    for (size_t i = 0; i < store_.size(); i++)
+      if (store_[i].a == jobs_[job].a && store_[i].e == jobs_[job].e) return static_cast<int>(i);
+    return -1;
+  }
+  int  rows_cycles(int N) const { return v_.rows == 2 ? (N / 16 + 12 + 1) / 2 : N / v_.lanes + 12; }
+  void read_llrs(int job);
+
+  // The shared bytes are recovered again into the second job's buffer, 16 a cycle.
+  long share_copy(int job) const { return g_timing.beat_to_fill + jobs_[job].N / 16; }
   int  remaining(int e) const;
   bool holds(int e, int job) const {
     for (const auto& s : eng_[e].slots)
@@ -399,10 +274,10 @@ class Schedule {
   }
   int  free_slots(int e) const {
     int count = 0;
-    for (const auto& s : eng_[e].slots) count += s.state == 0;
+    for (int s = 0; s < v_.slots; s++) count += eng_[e].slots[s].state == 0;
     return count;
   }
-  bool idle(int e) const { return eng_[e].decoding < 0 && free_slots(e) == kSlots; }
+  bool idle(int e) const { return eng_[e].decoding < 0 && free_slots(e) == v_.slots; }
 
   void expand();
   void dispatch();
@@ -423,8 +298,9 @@ int Schedule::remaining(int e) const {
   if (en.decoding < 0) return 0;
   const Job& job     = jobs_[en.slots[en.decoding].job];
   const double full  = job.full[rule_];
-  const double over  = 70.0 * job.N / 512;
   const double spent = static_cast<double>(now_ - en.start);
+  if (v_.tight) return static_cast<int>(std::max(0.0, full - spent) + 8);
+  const double over  = 70.0 * job.N / 512;
   const double rest  = job.predict - (job.predict - over) * std::min(1.0, spent / full);
   return static_cast<int>(std::max(0.0, rest));
 }
@@ -439,53 +315,83 @@ int Schedule::new_op(int job, int cycles) {
 }
 
 void Schedule::expand() {
-  if (expand_next_ >= kJobs || now_ < expand_at_) return;
-  if (expand_next_ >= kWindow + retired_) return;
+  if (expand_next_ >= jobs_count_ || now_ < expand_at_) return;
+  if (expand_next_ >= v_.window + retired_) return;
   expanded_at_[expand_next_++] = now_;
   expand_at_ = now_ + g_timing.expand_every;
 }
 
-// largest N first, then expansion order, one a cycle while a buffer is free
+// Largest N first, then expansion order, one a cycle while a buffer is free.
+// A pick of latency L sees only jobs expanded L cycles or more before.
 void Schedule::dispatch() {
   if (buffers_free_ == 0) return;
   int pick = -1;
   for (int j = 0; j < expand_next_; j++) {
-    if (dispatched_[j] != kNever) continue;
-    if (pick < 0 || jobs_[j].N > jobs_[pick].N) pick = j;
+    if (dispatched_[j] != kNever || expanded_at_[j] > now_ - v_.pick_latency) continue;
+    if (pick < 0 || jobs_[j].N > jobs_[pick].N) {
+      pick = j;
+    } else if (v_.prefer_stored && jobs_[j].N == jobs_[pick].N && stored(pick) < 0 && stored(j) >= 0) {
+      pick = j;
+    }
   }
   if (pick < 0) return;
   if (v_.store) {
-    int hit = -1;
-    for (size_t i = 0; i < store_.size(); i++)
-      if (store_[i].e == jobs_[pick].e) hit = static_cast<int>(i);
+    int  hit      = stored(pick);
+    int  victim   = -1;
+    for (size_t i = 0; i < store_.size(); i++) {
+      const StoreEntry& entry = store_[i];
+      if (entry.users > 0 || entry.building) continue;
+      if (victim < 0 || entry.used < store_[victim].used) victim = static_cast<int>(i);
+    }
+
+    // Without registered hit bits the lookup stays out of the decision, so
+    // even a hit waits for a free entry.
+    if (victim < 0 && !(v_.prefer_stored && hit >= 0)) return;
     if (hit < 0) {
       if (static_cast<int>(cons_queue_.size()) >= kConsDepth) return;
-      // least recently used entry; none is pinned in this test, so a job never waits for one
-      int victim = 0;
-      for (size_t i = 1; i < store_.size(); i++)
-        if (store_[i].used < store_[victim].used) victim = static_cast<int>(i);
-      store_[victim].e     = jobs_[pick].e;
-      store_[victim].ready = kNever;
+      StoreEntry& entry = store_[victim];
+      entry.a        = jobs_[pick].a;
+      entry.e        = jobs_[pick].e;
+      entry.N        = jobs_[pick].N;
+      entry.building = true;
       cons_queue_.push_back(victim);
       hit = victim;
       out_.constructions++;
     }
     store_[hit].used = now_;
-    store_of_[pick]  = hit;
+    store_[hit].users++;
+    store_of_[pick] = hit;
   }
   dispatched_[pick] = now_;
   buffers_free_--;
   pending_.push_back(pick);
   unbound_.push_back(pick);
-  const Job& job = jobs_[pick];
-  beats_left_[pick] = job.beats;
-  int rest = job.beats;
-  int size = job.first_beats;
-  for (int b = 0; b < job.bursts; b++) {
-    ar_queue_.push_back({pick, size, 0});
-    ar_valid_at_.push_back(now_ + g_timing.request_to_ar + b);
-    rest -= size;
-    size = std::min(16, rest);
+
+  if (v_.share_read) {
+    for (int j = 0; j < jobs_count_; j++) {
+      if (j == pick || jobs_[j].candidate != jobs_[pick].candidate || jobs_[j].N != jobs_[pick].N) continue;
+      if (dispatched_[j] == kNever || started_[j] != kNever || share_of_[j] >= 0) continue;
+      share_of_[pick] = j;
+      if (filled_at_[j] != kNever) filled_at_[pick] = std::max(filled_at_[j], now_) + share_copy(pick);
+      return;
+    }
+  }
+  read_llrs(pick);
+}
+
+// Bursts end at lines of the burst length, or at 4 KB for 64-beat bursts.
+void Schedule::read_llrs(int job) {
+  const Job&     geometry   = jobs_[job];
+  const uint32_t first_beat = geometry.addr / 16;
+  const uint32_t last_beat  = (geometry.addr + geometry.e - 1) / 16;
+  const uint32_t line       = v_.burst == 16 ? 16 : 256;
+  beats_left_[job]          = static_cast<int>(last_beat - first_beat + 1);
+  uint32_t beat             = first_beat;
+  for (int b = 0; beat <= last_beat; b++) {
+    const uint32_t size = std::min({static_cast<uint32_t>(v_.burst), last_beat - beat + 1, line - beat % line});
+    ar_queue_.push_back({job, static_cast<int>(size), 0});
+    ar_valid_at_.push_back(now_ + v_.pick_latency + g_timing.request_to_ar + b);
+    beat += size;
   }
 }
 
@@ -503,7 +409,11 @@ void Schedule::bus() {
     Burst& burst = in_flight_.front();
     const int job = burst.job;
     if (--burst.beats == 0) in_flight_.pop_front();
-    if (--beats_left_[job] == 0) filled_at_[job] = now_ + g_timing.beat_to_fill;
+    if (--beats_left_[job] == 0) {
+      filled_at_[job] = now_ + g_timing.beat_to_fill;
+      for (int j = 0; j < jobs_count_; j++)
+        if (share_of_[j] == job) filled_at_[j] = filled_at_[job] + share_copy(j);
+    }
   }
 }
 
@@ -538,9 +448,9 @@ void Schedule::units() {
   } else {
     if (!cons_queue_.empty()) {
       StoreEntry& entry = store_[cons_queue_.front()];
-      if (cons_busy_ == 0) cons_busy_ = now_ + cons_cycles(construct(40, entry.e).g.N);
+      if (cons_busy_ == 0) cons_busy_ = now_ + cons_cycles(entry.N);
       if (now_ >= cons_busy_) {
-        entry.ready = now_;
+        entry.building = false;
         cons_queue_.pop_front();
         cons_busy_ = 0;
       }
@@ -552,8 +462,7 @@ void Schedule::units() {
         for (int t = 0; t < op.count; t++) live |= op.targets[t][0] >= 0;
         if (!live) {
           replay_.pop_front();
-        } else if (store_[store_of_[op.job]].ready != kNever && store_[store_of_[op.job]].ready <= now_ &&
-                   now_ >= replay_busy_) {
+        } else if (!store_[store_of_[op.job]].building && now_ >= replay_busy_) {
           op.started = true;
           op.end     = now_ + op.cycles;
         }
@@ -590,7 +499,7 @@ void Schedule::units() {
 }
 
 void Schedule::drop_copy(int e, int job) {
-  for (int s = 0; s < kSlots; s++) {
+  for (int s = 0; s < v_.slots; s++) {
     Slot& slot = eng_[e].slots[s];
     if (slot.state == 0 || slot.job != job || slot.state == 3) continue;
     out_.drops++;
@@ -619,15 +528,15 @@ void Schedule::engines() {
       done_[slot.job] = now_;
       slot            = Slot{};
       en.decoding     = -1;
-      en.next_start   = now_ + g_timing.start_gap;
-      while (retired_ < kJobs && done_[retired_] != kNever) retired_++;
+      en.next_start   = now_ + start_gap();
+      while (retired_ < jobs_count_ && done_[retired_] != kNever) retired_++;
     }
   }
   for (int e = 0; e < kEngines; e++) {
     Engine& en = eng_[e];
     if (en.decoding >= 0 || now_ < en.next_start) continue;
     int pick = -1;
-    for (int s = 0; s < kSlots; s++) {
+    for (int s = 0; s < v_.slots; s++) {
       const Slot& slot = en.slots[s];
       if (slot.state != 2 || slot.ready_at > now_) continue;
       if (v_.bind_at_start) {
@@ -645,6 +554,7 @@ void Schedule::engines() {
     en.busy += en.end - en.start;
     started_[slot.job] = now_;
     buffers_free_++;
+    if (v_.store) store_[store_of_[slot.job]].users--;
     pending_.erase(std::find(pending_.begin(), pending_.end(), slot.job));
     if (v_.bind_at_start || v_.copy) drop_copy(1 - e, slot.job);
   }
@@ -671,7 +581,8 @@ void Schedule::bind_at_pick() {
   if (best < 0) return;
   const int job = unbound_.front();
   unbound_.pop_front();
-  const int s = eng_[best].slots[0].state == 0 ? 0 : 1;
+  int s = 0;
+  while (eng_[best].slots[s].state != 0) s++;
   Slot& slot  = eng_[best].slots[s];
   slot        = Slot{};
   slot.job    = job;
@@ -679,7 +590,7 @@ void Schedule::bind_at_pick() {
   slot.order  = bind_count_++;
   slot.ops_left = 2;
   const Job& geometry = jobs_[job];
-  const int fill = v_.store ? geometry.N / v_.lanes + 12 : cons_cycles(geometry.N);
+  const int fill = v_.store ? rows_cycles(geometry.N) : cons_cycles(geometry.N);
   const int cons = new_op(job, fill);
   const int read = new_op(job, geometry.N / v_.lanes + 4);
   for (int op : {cons, read}) {
@@ -698,8 +609,8 @@ void Schedule::move() {
   if (!v_.store && static_cast<int>(replay_.size()) >= kConsDepth) return;
   for (int e = 0; e < kEngines; e++) {
     const int other = 1 - e;
-    if (!idle(e) || eng_[other].decoding < 0 || remaining(other) <= kMoveMin) continue;
-    for (int s = 0; s < kSlots; s++) {
+    if (!idle(e) || eng_[other].decoding < 0 || remaining(other) <= v_.move_min) continue;
+    for (int s = 0; s < v_.slots; s++) {
       Slot& slot = eng_[other].slots[s];
       if (slot.state != 2 || moves_[slot.job] > 0) continue;
       const int job = slot.job;
@@ -734,12 +645,13 @@ void Schedule::load_at_start() {
   }
   if (job < 0) return;
   const Job& geometry = jobs_[job];
-  const int cons = new_op(job, geometry.N / v_.lanes + 12);
+  const int cons = new_op(job, rows_cycles(geometry.N));
   const int read = new_op(job, geometry.N / v_.lanes + 4);
   int count = 0;
   for (int e = 0; e < kEngines; e++) {
     if (want[e] != job) continue;
-    const int s = eng_[e].slots[0].state == 0 ? 0 : 1;
+    int s = 0;
+    while (eng_[e].slots[s].state != 0) s++;
     Slot& slot  = eng_[e].slots[s];
     slot        = Slot{};
     slot.job    = job;
@@ -762,7 +674,7 @@ void Schedule::load_at_start() {
 
 void Schedule::record() {
   bool all_out = true;
-  for (int j = 0; j < kJobs && all_out; j++) {
+  for (int j = 0; j < jobs_count_ && all_out; j++) {
     if (started_[j] != kNever) continue;
     bool loaded = false;
     for (int e = 0; e < kEngines; e++) loaded |= holds(e, j);
@@ -773,7 +685,7 @@ void Schedule::record() {
     uint8_t cause;
     if (en.decoding >= 0) {
       cause = kBusy;
-    } else if (free_slots(e) == kSlots) {
+    } else if (free_slots(e) == v_.slots) {
       cause = all_out ? kTail : kFeed;
     } else {
       bool ready = false;
@@ -785,21 +697,22 @@ void Schedule::record() {
 }
 
 Outcome Schedule::run() {
-  expanded_at_.assign(kJobs, kNever);
-  dispatched_.assign(kJobs, kNever);
-  filled_at_.assign(kJobs, kNever);
-  started_.assign(kJobs, kNever);
-  done_.assign(kJobs, kNever);
-  beats_left_.assign(kJobs, 0);
-  store_of_.assign(kJobs, -1);
-  moves_.assign(kJobs, 0);
+  expanded_at_.assign(jobs_count_, kNever);
+  dispatched_.assign(jobs_count_, kNever);
+  filled_at_.assign(jobs_count_, kNever);
+  started_.assign(jobs_count_, kNever);
+  done_.assign(jobs_count_, kNever);
+  beats_left_.assign(jobs_count_, 0);
+  store_of_.assign(jobs_count_, -1);
+  moves_.assign(jobs_count_, 0);
+  share_of_.assign(jobs_count_, -1);
   store_.assign(v_.store_entries, StoreEntry{});
   buffers_free_ = v_.buffers;
   expand_at_    = g_timing.expand_first;
 
-  for (now_ = 0; retired_ < kJobs; now_++) {
+  for (now_ = 0; retired_ < jobs_count_; now_++) {
     if (now_ > 2000000) {
-      std::fprintf(stderr, "schedule hung: %s\n", v_.name);
+      std::fprintf(stderr, "schedule hung: %s\n", v_.name.c_str());
       std::exit(2);
     }
     engines();
@@ -817,11 +730,12 @@ Outcome Schedule::run() {
   }
 
   long first = kNever, last = 0;
-  for (int j = 0; j < kJobs; j++) {
+  for (int j = 0; j < jobs_count_; j++) {
     if (first == kNever || started_[j] < first) first = started_[j];
     last = std::max(last, done_[j]);
   }
   out_.span   = last - first;
+  out_.jobs   = jobs_count_;
   out_.lowest = 1.0;
   for (int e = 0; e < kEngines; e++) {
     out_.busy[e] = static_cast<double>(eng_[e].busy) / out_.span;
@@ -838,10 +752,6 @@ Outcome Schedule::run() {
 // Runs
 // =============================================================================
 
-struct JobSet {
-  std::vector<Job> jobs[2];  // by order
-};
-
 void parallel_for(int count, int threads, const std::function<void(int)>& body) {
   std::vector<std::thread> pool;
   for (int t = 0; t < threads; t++)
@@ -854,44 +764,184 @@ void parallel_for(int count, int threads, const std::function<void(int)>& body) 
 const Memory kRandom = {2, 24, 70};
 const Memory kLat150 = {150, 150, 70};
 
+const char* const kMixName[2]    = {"test mix", "search mix"};
+const char* const kMemoryName[2] = {"random latency 2 to 24", "fixed latency 150"};
+
+// Estimated RTL work of each feature, in units of about a week of design and
+// verification, used only to rank the features.
+const double kFeatureWork[kFeatureCount] = {3, 3, 2, 3, 1, 2, 1, 1.5, 0.5, 1, 1, 2};
+
 Outcome run_one(const Variant& v, const Memory& m, const std::vector<Job>& jobs, int rule, int seed, int order) {
   Schedule schedule(v, m, jobs, rule, static_cast<uint64_t>(seed) * 131 + order * 17 + (m.latency_min == 150) * 7);
   return schedule.run();
 }
 
-// job rates of the feed resources over the test's mix
-void feed_rates(FILE* f, const std::vector<JobSet>& sets) {
-  double beats = 0, bursts = 0, cons = 0, n16 = 0, n32 = 0, decode = 0, count = 0;
-  for (const auto& set : sets)
-    for (const auto& job : set.jobs[0]) {
-      beats += job.beats;
-      bursts += job.bursts;
+struct Beats {
+  double beats = 0, bursts16 = 0, bursts64 = 0;
+};
+
+Beats beats_of(const Job& job) {
+  Beats          b;
+  const uint32_t first = job.addr / 16, last = (job.addr + job.e - 1) / 16;
+  b.beats              = last - first + 1;
+  for (int pass = 0; pass < 2; pass++) {
+    const uint32_t most = pass ? 64 : 16, line = pass ? 256 : 16;
+    for (uint32_t beat = first; beat <= last;) {
+      beat += std::min({most, last - beat + 1, line - beat % line});
+      (pass ? b.bursts64 : b.bursts16) += 1;
+    }
+  }
+  return b;
+}
+
+// cycles a job of each feed resource over a mix
+void feed_rates(FILE* f, const std::vector<std::vector<Job>>& sets) {
+  double beats = 0, b16 = 0, b64 = 0, cons = 0, n16 = 0, n32 = 0, rows2 = 0, decode = 0, count = 0, keys = 0;
+  for (const auto& jobs : sets) {
+    std::vector<std::pair<int, int>> seen;
+    for (const auto& job : jobs) {
+      const Beats b = beats_of(job);
+      beats += b.beats;
+      b16 += b.bursts16;
+      b64 += b.bursts64;
       cons += cons_cycles(job.N);
       n16 += job.N / 16.0;
       n32 += job.N / 32.0;
+      rows2 += (job.N / 16 + 13) / 2;
       decode += job.cycles[0];
       count++;
+      if (std::find(seen.begin(), seen.end(), std::make_pair(job.a, job.e)) == seen.end()) {
+        seen.push_back({job.a, job.e});
+        keys += cons_cycles(job.N);
+      }
     }
-  beats /= count;
-  bursts /= count;
-  cons /= count;
-  n16 /= count;
-  n32 /= count;
-  decode /= count;
+  }
+  for (double* x : {&beats, &b16, &b64, &cons, &n16, &n32, &rows2, &decode}) *x /= count;
+  keys /= count;
   const double beat_time = beats / 0.7;
-  const double lat150    = bursts * (150 + 0.5 * (2 + beats / bursts / 0.7)) / kReadsInFlight;
+  auto lat150 = [&](double bursts) {
+    return std::max(beat_time, bursts * (150 + 0.5 * (2 + beats / bursts / 0.7)) / kReadsInFlight);
+  };
   std::fprintf(f, "| Resource | Cycles a job |\n|---|---|\n");
   std::fprintf(f, "| Mean decode, fast rule, two engines | %.1f (%.1f each) |\n", decode / 2, decode);
-  std::fprintf(f, "| Construction, release 1.0 (every job) | %.1f |\n", cons);
-  std::fprintf(f, "| Construction, store (3 misses in 48 jobs) | %.1f |\n", cons * 3 / kJobs);
-  std::fprintf(f, "| LLR reads at a 70%% beat rate (%.2f beats, %.2f bursts a job) | %.1f |\n", beats, bursts, beat_time);
-  std::fprintf(f, "| LLR reads at latency 150, eight bursts in flight | %.1f |\n", std::max(lat150, beat_time));
-  std::fprintf(f, "| 7 buffers at latency 150, release 1.0 (5 feed buffers) | %.1f |\n",
-               (150 + beats / 0.7 + n16 + 10) / 5);
+  std::fprintf(f, "| Construction, every job (release 1.0) | %.1f |\n", cons);
+  std::fprintf(f, "| Construction, store, one a key | %.1f |\n", keys);
+  std::fprintf(f, "| LLR reads at a 70%% beat rate (%.2f beats a job) | %.1f |\n", beats, beat_time);
+  std::fprintf(f, "| LLR reads at latency 150, 16-beat bursts (%.2f a job), eight in flight | %.1f |\n", b16, lat150(b16));
+  std::fprintf(f, "| LLR reads at latency 150, 64-beat bursts (%.2f a job), eight in flight | %.1f |\n", b64, lat150(b64));
   std::fprintf(f, "| Read-out, 16 LLRs a cycle (N/16 + 4) | %.1f |\n", n16 + 4);
-  std::fprintf(f, "| Store replay, 16 a cycle (N/16 + 12) | %.1f |\n", n16 + 12);
+  std::fprintf(f, "| Store rows, one a cycle (N/16 + 12) | %.1f |\n", n16 + 12);
   std::fprintf(f, "| Read-out, 32 LLRs a cycle (N/32 + 4) | %.1f |\n", n32 + 4);
-  std::fprintf(f, "| Store replay, 32 a cycle (N/32 + 12) | %.1f |\n", n32 + 12);
+  std::fprintf(f, "| Store rows, two a cycle ((N/16 + 12) / 2) | %.1f |\n", rows2);
+}
+
+struct Row {
+  Variant              variant;
+  int                  mix, rule, mem;
+  std::vector<Outcome> o[2];  // by order, seed
+};
+
+struct Summary {
+  double lowest = 1, mean = 0, worst[6] = {};
+  int    under = 0, at_seed = 0, at_order = 0;
+};
+
+Summary summarize(const Row& row) {
+  Summary   sum;
+  const int seeds = static_cast<int>(row.o[0].size());
+  for (int s = 0; s < seeds; s++)
+    for (int order = 0; order < 2; order++) {
+      const Outcome& o = row.o[order][s];
+      sum.mean += o.lowest / (2 * seeds);
+      sum.under += o.lowest < 0.92;
+      for (int k = 0; k < 6; k++) sum.worst[k] = std::max(sum.worst[k], o.split[o.lowest_engine][k]);
+      if (o.lowest < sum.lowest) {
+        sum.lowest   = o.lowest;
+        sum.at_seed  = s + 1;
+        sum.at_order = order;
+      }
+    }
+  return sum;
+}
+
+void print_table(FILE* f, const std::vector<Row>& rows, int mix, int mem, int seeds) {
+  std::fprintf(f, "\n%s, %s, seeds 1 to %d in both orders: lowest-engine busy (lowest, mean, count under 92%% of "
+                  "%d) and the largest share of each idle cause of the lowest engine over the runs.\n\n",
+               kMixName[mix], kMemoryName[mem], seeds, 2 * seeds);
+  std::fprintf(f, "| Variant | Rule | Lowest %% | Lowest at | Mean %% | Under 92 | Tail | Loading | Ready waiting | "
+                  "No slot |\n|---|---|---|---|---|---|---|---|---|---|\n");
+  for (const auto& row : rows) {
+    if (row.mix != mix || row.mem != mem) continue;
+    const Summary s = summarize(row);
+    std::fprintf(f, "| %s | %s | %.1f | seed %d %s | %.1f | %d | %.1f | %.1f | %.1f | %.1f |\n",
+                 row.variant.name.c_str(), row.rule ? "bitwise" : "fast", 100 * s.lowest, s.at_seed,
+                 s.at_order ? "random" : "aggregation", 100 * s.mean, s.under, 100 * s.worst[kTail],
+                 100 * s.worst[kFill], 100 * s.worst[kStart], 100 * s.worst[kFeed]);
+  }
+}
+
+// lowest busy over both mixes at the random latency, fast rule
+double both_lowest(const std::vector<Row>& rows, unsigned features) {
+  double lowest = 2;
+  for (const auto& row : rows)
+    if (row.variant.features == features && row.variant.name.rfind("V", 0) != 0 && row.mem == 0 && row.rule == 0)
+      lowest = std::min(lowest, summarize(row).lowest);
+  return lowest;
+}
+
+double work_of(unsigned features) {
+  double work = 0;
+  for (int f = 0; f < kFeatureCount; f++)
+    if (features & (1u << f)) work += kFeatureWork[f];
+  return work;
+}
+
+// Feature sets run on both mixes: each feature alone, then the combinations.
+std::vector<unsigned> feature_sets() {
+  const unsigned base = kWindow64 | kFill32 | kGap1;
+  std::vector<unsigned> sets = {0};
+  for (int f = 0; f < kFeatureCount; f++) sets.push_back(1u << f);
+  const unsigned combos[] = {
+      kWindow64 | kFill32,
+      kWindow64 | kGap1,
+      kFill32 | kGap1,
+      base,
+      base | kBurst64,
+      base | kTight,
+      base | kPrefer,
+      base | kStore8 | kPrefer,
+      base | kBurst64 | kTight,
+      base | kBurst64 | kTight | kPrefer,
+      base | kBurst64 | kTight | kStore8 | kPrefer,
+      base | kBurst64 | kTight | kStore16 | kPrefer,
+      base | kBurst64 | kTight | kStore8 | kPrefer | kShare,
+      base | kBurst64 | kTight | kStore8 | kPrefer | kSlot3,
+      (base & ~kGap1) | kGap0 | kBurst64 | kTight | kStore8 | kPrefer,
+      (base & ~kWindow64) | kPick1 | kBurst64 | kTight | kStore8 | kPrefer,
+      base | kShare,
+      base | kBurst64 | kShare,
+      base | kBurst64 | kTight | kShare,
+      kWindow64 | kFill32 | kGap0 | kBurst64 | kTight | kStore8 | kPrefer | kShare | kSlot3,
+      kFill32 | kGap0 | kBurst64 | kShare,
+      kWindow64 | kFill32 | kGap0 | kBurst64 | kShare,
+      kWindow64 | kFill32 | kGap0 | kBurst64 | kTight | kShare,
+      kWindow64 | kFill32 | kGap0 | kBurst64 | kTight | kStore8 | kShare,
+      kWindow64 | kFill32 | kGap0 | kBurst64 | kTight | kStore8 | kPrefer | kShare,
+      kFill32 | kGap1 | kBurst64 | kShare,
+      kFill32 | kGap0 | kShare,
+      kFill32 | kGap0 | kBurst64 | kShare | kStore8,
+      kFill32 | kGap0 | kBurst64 | kShare | kTight,
+      kFill32 | kGap0 | kBurst64 | kShare | kPrefer,
+      kFill32 | kGap0 | kBurst64 | kShare | kStore8 | kPrefer,
+      kFill32 | kGap0 | kBurst64 | kShare | kSlot3,
+      kPick1 | kFill32 | kGap0 | kBurst64 | kShare,
+      kPick1 | kFill32 | kGap0 | kBurst64 | kShare | kStore8,
+      kFill32 | kGap1 | kBurst64 | kShare | kStore8,
+      kFill32 | kGap0 | kShare | kStore8,
+      kFill32 | kGap0 | kBurst64 | kStore8,
+  };
+  for (unsigned c : combos) sets.push_back(c);
+  return sets;
 }
 
 }  // namespace
@@ -904,7 +954,7 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++) {
     const std::string arg = argv[i];
     if (arg == "--seeds" && i + 1 < argc) seeds = std::atoi(argv[++i]);
-    else if (arg == "--threads" && i + 1 < argc) threads = std::max(1, std::atoi(argv[++i]));
+    else if (arg == "--threads" && i + 1 < argc) threads = std::min(3, std::max(1, std::atoi(argv[++i])));
     else if (arg == "--out" && i + 1 < argc) out_path = argv[++i];
     else if (arg == "--exit-extra" && i + 1 < argc) g_settings.exit_extra = std::atof(argv[++i]);
     else if (arg == "--start-gap" && i + 1 < argc) g_timing.start_gap = std::atoi(argv[++i]);
@@ -917,17 +967,20 @@ int main(int argc, char** argv) {
 
   // decode cycle offset from the measured fast full decode, N 512 K 164 list 8
   {
-    const Construction c = construct(140, 864);
-    const double fast    = fast_at(c, 8).back();
-    const double bitwise = bitwise_at(c).back();
-    g_settings.fast_offset = 743 - fast;
-    g_settings.bit_offset  = g_settings.fast_offset;
+    double fast = 0, bitwise = 0;
+    calibrate(&fast, &bitwise);
     std::printf("schedule, N 512 K 164 list 8: fast %.0f, bitwise %.0f cycles; offset %+.0f to the measured 743\n",
                 fast, bitwise, g_settings.fast_offset);
   }
 
-  std::vector<JobSet> sets(seeds);
-  parallel_for(seeds * 2, threads, [&](int i) { sets[i / 2].jobs[i % 2] = make_jobs(i / 2 + 1, i % 2); });
+  // sets[mix][seed * 2 + order]
+  std::vector<std::vector<Job>> sets[2];
+  for (int mix = 0; mix < 2; mix++) {
+    sets[mix].resize(2 * seeds);
+    parallel_for(2 * seeds, threads, [&](int i) {
+      sets[mix][i] = make_jobs(static_cast<MixKind>(mix), i / 2 + 1, i % 2, mix == kTestMix);
+    });
+  }
 
   FILE* f = out_path.empty() ? stdout : std::fopen(out_path.c_str(), "w");
   if (!f) {
@@ -935,84 +988,128 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  {
+  // every variant, mix, rule, memory, seed and order
+  const Memory*    memories[2] = {&kRandom, &kLat150};
+  std::vector<Row> rows;
+  auto run_rows = [&](size_t from) {
+    parallel_for(static_cast<int>(rows.size() - from), threads, [&](int i) {
+      Row& row = rows[from + i];
+      for (int order = 0; order < 2; order++) {
+        row.o[order].resize(seeds);
+        for (int s = 0; s < seeds; s++)
+          row.o[order][s] =
+              run_one(row.variant, *memories[row.mem], sets[row.mix][2 * s + order], row.rule, s + 1, order);
+      }
+    });
+  };
+  auto add_features = [&](unsigned features) {
+    for (int mix = 0; mix < 2; mix++)
+      for (int m = 0; m < 2; m++) rows.push_back({feature_variant(features), mix, 0, m, {}});
+  };
+  const auto legacy = legacy_variants();
+  for (size_t v = 0; v < legacy.size(); v++)
+    for (int rule = 0; rule < (v == 0 ? 2 : 1); rule++)
+      for (int m = 0; m < 2; m++) rows.push_back({legacy[v], kTestMix, rule, m, {}});
+  const auto feature_list = feature_sets();
+  for (unsigned features : feature_list) add_features(features);
+  run_rows(0);
+
+  // The choice: the least work of the sets at 94% or more on both mixes, or
+  // else, within 0.5 points of the best lowest figure, the fewest runs under
+  // 92% and then the least work, because lowest figures closer than that
+  // differ by the seeds' hits rather than by the feed.
+  auto under_both = [&](unsigned features) {
+    int under = 0;
+    for (const auto& row : rows)
+      if (row.variant.features == features && row.variant.name.rfind("V", 0) != 0 && row.mem == 0)
+        under += summarize(row).under;
+    return under;
+  };
+  double best = 0;
+  for (unsigned features : feature_list) best = std::max(best, both_lowest(rows, features));
+  const bool reached = best >= 0.94;
+  unsigned   chosen  = 0;
+  bool       any     = false;
+  for (unsigned features : feature_list) {
+    const double lowest = both_lowest(rows, features);
+    if (reached ? lowest < 0.94 : lowest < best - 0.005) continue;
+    const auto key = std::make_pair(reached ? 0 : under_both(features), work_of(features));
+    if (!any || key < std::make_pair(reached ? 0 : under_both(chosen), work_of(chosen))) chosen = features;
+    any = true;
+  }
+  const double chosen_lowest = both_lowest(rows, chosen);
+  const double chosen_work   = work_of(chosen);
+  const size_t left_from = rows.size();
+  for (int k = 0; k < kFeatureCount; k++) {
+    const unsigned without = chosen & ~(1u << k);
+    if (without != chosen && std::find(feature_list.begin(), feature_list.end(), without) == feature_list.end())
+      add_features(without);
+  }
+  run_rows(left_from);
+
+  for (int mix = 0; mix < 2; mix++) {
     int hits = 0, dci = 0;
     double noise[3] = {}, count[3] = {};
-    for (const auto& set : sets)
-      for (const auto& job : set.jobs[0]) {
+    for (const auto& jobs : sets[mix])
+      for (const auto& job : jobs) {
         dci += job.dci;
         hits += job.dci && job.hit;
         if (!job.dci) {
-          const int level = job.n_log - 7;
-          noise[level] += job.cycles[0];
-          count[level]++;
+          noise[job.n_log - 7] += job.cycles[0];
+          count[job.n_log - 7]++;
         }
       }
-    std::fprintf(f, "Job mix: %d of %d hidden DCIs decoded. Noise-only fast decode, mean cycles: N 128 %.1f, "
-                    "N 256 %.1f, N 512 %.1f.\n\n",
-                 hits, dci, noise[0] / count[0], noise[1] / count[1], noise[2] / count[2]);
+    std::fprintf(f, "%s%s: %zu jobs a set, %d of %d hidden DCIs decoded. Noise-only fast decode, mean cycles: "
+                    "N 128 %.1f, N 256 %.1f, N 512 %.1f.\n\n",
+                 mix ? "\n" : "", kMixName[mix], sets[mix][0].size(), hits, dci, noise[0] / count[0],
+                 noise[1] / count[1], noise[2] / count[2]);
+    feed_rates(f, sets[mix]);
+    for (int m = 0; m < 2; m++) print_table(f, rows, mix, m, seeds);
   }
-  feed_rates(f, sets);
-  std::fprintf(f, "\n");
 
-  // every variant, rule, memory, seed and order
-  const Memory* memories[2] = {&kRandom, &kLat150};
-  const char*   mem_names[2] = {"random", "lat150"};
-  struct Row {
-    int     variant, rule, mem;
-    Outcome o[64][2];
+  // features ranked by what the choice loses without each
+  auto mix_lowest = [&](unsigned features, int mix) {
+    double lowest = 2;
+    for (const auto& row : rows)
+      if (row.variant.features == features && row.variant.name.rfind("V", 0) != 0 && row.mix == mix && row.mem == 0)
+        lowest = std::min(lowest, summarize(row).lowest);
+    return lowest;
   };
-  std::vector<Row> rows;
-  for (int v = 0; v < kVariantCount; v++)
-    for (int rule = 0; rule < 2; rule++) {
-      if (rule == 1 && v > 0) continue;
-      for (int m = 0; m < 2; m++) rows.push_back({v, rule, m, {}});
+  std::fprintf(f, "\nChoice: %s, lowest %.1f%% over both mixes at random latency (test mix %.1f%%, search mix "
+                  "%.1f%%), %s 94%%, %d runs of %d under 92%%, estimated work %.1f.\n",
+               feature_variant(chosen).name.c_str(), 100 * chosen_lowest, 100 * mix_lowest(chosen, 0),
+               100 * mix_lowest(chosen, 1), reached ? "at least" : "below", under_both(chosen), 4 * seeds, chosen_work);
+  std::fprintf(f, "\nFeatures, lowest busy at random latency: each alone on release 1.1 (test mix %.1f%%, search mix "
+                  "%.1f%%), and the choice without it.\n\n| Feature | Work | Alone, test | Alone, search | "
+                  "Without, test | Without, search | Loss | Loss a unit |\n|---|---|---|---|---|---|---|---|\n",
+               100 * mix_lowest(0, 0), 100 * mix_lowest(0, 1));
+  for (int k = 0; k < kFeatureCount; k++) {
+    const unsigned bit = 1u << k;
+    std::fprintf(f, "| %s | %.1f | %.1f | %.1f | ", kFeatureName[k], kFeatureWork[k], 100 * mix_lowest(bit, 0),
+                 100 * mix_lowest(bit, 1));
+    if (chosen & bit) {
+      const unsigned without = chosen & ~bit;
+      const double   loss    = chosen_lowest - both_lowest(rows, without);
+      std::fprintf(f, "%.1f | %.1f | %+.1f | %+.2f |\n", 100 * mix_lowest(without, 0), 100 * mix_lowest(without, 1),
+                   100 * loss, 100 * loss / kFeatureWork[k]);
+    } else {
+      std::fprintf(f, "not chosen | | | |\n");
     }
-  parallel_for(static_cast<int>(rows.size()), threads, [&](int r) {
-    Row& row = rows[r];
-    for (int s = 0; s < seeds; s++)
-      for (int order = 0; order < 2; order++)
-        row.o[s][order] = run_one(kVariants[row.variant], *memories[row.mem], sets[s].jobs[order], row.rule, s + 1, order);
-  });
+  }
 
-  std::fprintf(f, "Seed 1, lowest-engine busy and that engine's idle split (%% of the window: no slot, "
-                  "loading, ready waiting, held, tail).\n\n");
-  std::fprintf(f, "| Variant | Rule | Memory | Order | Busy %% | No slot | Loading | Ready waiting | Held | Tail | "
-                  "Other engine busy %% | Moves | Dual passes |\n|---|---|---|---|---|---|---|---|---|---|---|---|---|\n");
-  for (const auto& row : rows)
-    for (int order = 0; order < 2; order++) {
-      const Outcome& o = row.o[0][order];
-      std::fprintf(f, "| %s | %s | %s | %s | %.1f | ", kVariants[row.variant].name, row.rule ? "bitwise" : "fast",
-                   mem_names[row.mem], order ? "random" : "aggregation", 100 * o.lowest);
-      const int e = o.lowest_engine;
-      std::fprintf(f, "%.1f | %.1f | %.1f | %.1f | %.1f | %.1f | %d | %d/%d |\n", 100 * o.split[e][kFeed],
-                   100 * o.split[e][kFill], 100 * o.split[e][kStart], 100 * o.split[e][kHeld],
-                   100 * o.split[e][kTail], 100 * o.busy[1 - e], o.moves, o.dual_passes, o.passes);
-    }
-
-  std::fprintf(f, "\nSeeds 1 to %d, both orders: lowest-engine busy (lowest, mean, count under 92%% of %d) "
-                  "and the mean idle split of the lowest engine.\n\n", seeds, 2 * seeds);
-  std::fprintf(f, "| Variant | Rule | Memory | Lowest %% | Lowest at | Mean %% | Under 92 | No slot | Loading | "
-                  "Ready waiting | Held | Tail |\n|---|---|---|---|---|---|---|---|---|---|---|---|\n");
+  std::fprintf(f, "\nSeed 1, test mix, release 1.0 under the fast rule, lowest engine's idle split.\n\n");
+  std::fprintf(f, "| Memory | Order | Busy %% | No slot | Loading | Ready waiting | Held | Tail | Other engine busy %% |"
+                  "\n|---|---|---|---|---|---|---|---|---|\n");
   for (const auto& row : rows) {
-    double lowest = 1, mean = 0, split[6] = {};
-    int under = 0, at_seed = 0, at_order = 0;
-    for (int s = 0; s < seeds; s++)
-      for (int order = 0; order < 2; order++) {
-        const Outcome& o = row.o[s][order];
-        mean += o.lowest / (2 * seeds);
-        under += o.lowest < 0.92;
-        for (int k = 0; k < 6; k++) split[k] += o.split[o.lowest_engine][k] / (2 * seeds);
-        if (o.lowest < lowest) {
-          lowest   = o.lowest;
-          at_seed  = s + 1;
-          at_order = order;
-        }
-      }
-    std::fprintf(f, "| %s | %s | %s | %.1f | seed %d %s | %.1f | %d | %.1f | %.1f | %.1f | %.1f | %.1f |\n",
-                 kVariants[row.variant].name, row.rule ? "bitwise" : "fast", mem_names[row.mem], 100 * lowest,
-                 at_seed, at_order ? "random" : "aggregation", 100 * mean, under, 100 * split[kFeed],
-                 100 * split[kFill], 100 * split[kStart], 100 * split[kHeld], 100 * split[kTail]);
+    if (row.variant.name != "V0 release 1.0" || row.rule != 0) continue;
+    for (int order = 0; order < 2; order++) {
+      const Outcome& o = row.o[order][0];
+      const int      e = o.lowest_engine;
+      std::fprintf(f, "| %s | %s | %.1f | %.1f | %.1f | %.1f | %.1f | %.1f | %.1f |\n", kMemoryName[row.mem],
+                   order ? "random" : "aggregation", 100 * o.lowest, 100 * o.split[e][kFeed],
+                   100 * o.split[e][kFill], 100 * o.split[e][kStart], 100 * o.split[e][kHeld],
+                   100 * o.split[e][kTail], 100 * o.busy[1 - e]);
+    }
   }
   if (f != stdout) std::fclose(f);
   return 0;

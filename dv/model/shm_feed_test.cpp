@@ -939,6 +939,8 @@ std::vector<unsigned> feature_sets() {
       kFill32 | kGap1 | kBurst64 | kShare | kStore8,
       kFill32 | kGap0 | kShare | kStore8,
       kFill32 | kGap0 | kBurst64 | kStore8,
+      kWindow64 | kFill32 | kGap1 | kBurst64 | kStore8 | kShare,
+      kPick1 | kFill32 | kGap1 | kBurst64 | kStore8 | kShare,
   };
   for (unsigned c : combos) sets.push_back(c);
   return sets;

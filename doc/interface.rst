@@ -860,34 +860,84 @@ the failing job was dispatched first, and their hits are written. Jobs that
 come after it and are not dispatched when its result reaches the search unit
 are never dispatched (section 6.6).
 
-The feed is sized with the schedule model of ``make feed-model``. It runs the
-mix of the busy test (48 candidates at A 40, a third each at N 128, 256 and 512,
-six hiding a DCI, at the P3 point with early exit) through a cycle model of the
-LLR reads, the buffers, construction, slot fills and both engines, with decode
-times from the reference model's fast rule on the engine's schedule. On seed 1
-it gives the release 1.0 busy figures under the fast rule within 1.5 to 2.3
-points, on the high side. Two engines then ask for one job every 47 cycles on
-average, and every 17 to 47 cycles in runs of noise-only candidates. The rate of
-each resource of the feed is given in the table below, in cycles per job of the
-mix.
+The feed is sized with the schedule model of ``make feed-model``. It runs two
+mixes through a cycle model of the LLR reads, the buffers, construction, slot
+fills and both engines, with decode times from the reference model's fast rule
+on the engine's schedule. The test mix is that of the busy test (48 candidates
+at A 40, a third each at N 128, 256 and 512, six hiding a DCI, at the P3 point
+with early exit). The search mix is defined below. On seed 1 the model gives
+the release 1.0 busy figures under the fast rule within 1.5 to 2.3 points, on
+the high side. Each mix is run over seeds 1 to 21 in both orders, 42 busy
+figures, at the test's memory settings (read latency of 2 to 24 cycles, 70% of
+cycles ready on each channel) and again at a read latency fixed at 150 cycles.
+The model draws its own LLR bytes, so its stopping points differ job by job
+from the testbench's.
 
-=============================================== ===============
-Resource                                        Cycles per job
-=============================================== ===============
-Construction without the store (release 1.0)    37.7
-Construction with the store (3 in 48 jobs)      2.4
-LLR reads, memory of the test (70% beat rate)   23.8
-LLR reads, read latency 150, eight in flight    38.9
-Buffer read-out into a slot                     22.7
-Store rows into a slot                          30.7
-=============================================== ===============
+The search mix is one search set of 48 candidates at aggregation levels 1 to
+16, with E = 108 times the level, as listed in the table below.
+
+===== ====== ========== ====
+Level E      Candidates N
+===== ====== ========== ====
+1     108    12         128
+2     216    12         256
+4     432    12         512
+8     864    8          512
+16    1,728  4          512
+===== ====== ========== ====
+
+The set is built by the rules below.
+
+* The set enables two sizes, A 39 (size 0) and A 60 (size 1), and one RNTI
+  drawn from the seed. Every candidate has size mask 0x3, so the set expands
+  into 96 decode jobs over ten pairs of A and E.
+* In aggregation-level order the candidates are listed by level, level 1
+  first, as the busy test lists its levels.
+* Six distinct candidates of that list are drawn from the seed. The first three
+  drawn hide a DCI of size 0 and the last three a DCI of size 1, each encoded
+  with the set's RNTI and sent through the demodulator model at the P3 point.
+  The other candidates carry noise only at the P3 point.
+* In random order the list, hidden DCIs included, is then shuffled with draws
+  from the seed.
+* The E LLR bytes of each candidate are placed as in the busy test, at an offset
+  of 0 to 15 bytes from a 16-byte boundary drawn from the seed, with 16 bytes
+  left free after them.
+* The metric limit is that of the P3 point for the rule in use, and the hit
+  capacity is 16.
+
+Every hidden DCI must be found with its size and RNTI, and the busy figure is
+taken as in the busy test. The rate of each resource of the feed is given in
+the table below, in cycles per job of each mix. The construction with the
+store counts one construction for each pair of A and E in a set.
+
+=============================================== ========== ==========
+Resource                                        Test mix   Search mix
+=============================================== ========== ==========
+Decode, fast rule, two engines                  47.2       48.7
+Construction without the store (release 1.0)    37.7       41.0
+Construction with the store                     2.4        4.5
+LLR reads, memory of the test (70% beat rate)   23.9       43.9
+LLR reads, latency 150, 16-beat bursts          38.8       57.0
+LLR reads, latency 150, 64-beat bursts          23.9       43.9
+Buffer read-out, 16 LLRs a cycle                22.7       26.0
+Buffer read-out, 32 LLRs a cycle                13.3       15.0
+Store rows, one a cycle                         30.7       34.0
+Store rows, two a cycle                         15.3       17.0
+=============================================== ========== ==========
+
+In the search mix the LLR reads take nearly all the time that the engines give
+them, because each candidate is read once for each of its two sizes and a level
+16 candidate reads 108 beats. The reads, not the fills, then bound the feed.
+At a latency of 150 cycles the eight reads in flight hold 2 KB with 16-beat
+bursts and 8 KB with 64-beat bursts, and with 64-beat bursts they are as fast
+as the beat rate in both mixes.
 
 Construction bounded the feed of release 1.0, and the store removes that bound
-whenever jobs repeat their A and E, as the candidates of one search set do. The
-model compared the variants below over seeds 1 to 21 in both orders, 42 busy
-figures each, at the test's memory settings. The store with the binding and the
-move of release 1.0 was chosen, because binding a job when an engine can start
-it, with a copy of the oldest waiting job in each engine, loaded most jobs twice.
+whenever jobs repeat their A and E, as the candidates of one search set do. For
+release 1.1 the model compared the variants below on the test mix, at the
+test's memory settings. The store with the binding and the move of release 1.0
+was chosen, because binding a job when an engine can start it, with a copy of
+the oldest waiting job in each engine, loaded most jobs twice.
 
 ============================================= ============ ============= ============
 Variant                                       Lowest busy  Mean busy     Below 92%
@@ -905,10 +955,134 @@ With copies in both engines, only 2 to 5 of about 94 fills a run wrote both
 slots at once, because the engines seldom free a slot in the same cycle. Most
 jobs were therefore written into two slots one after the other, at 30.7 cycles
 each, and the fills could not keep up. Without the move the tail grew from 1.0%
-to 5.7% of the window. At a read latency of 150 cycles the eight reads in flight
-give one job every 38.9 cycles, fewer than noise-only runs ask for, and the best
-variant reached 82.3%. The busy target cannot be met there with eight reads in
-flight.
+to 5.7% of the window.
+
+The model then added the features below to release 1.1, each alone and in
+combinations, for a rework of the feed. The rework aims at 92% busy on both
+mixes in every order, which the model must show as 94% to allow for its error
+on the high side. None of these features is built.
+
+====== ===========================================================================
+Name   Feature in the model
+====== ===========================================================================
+W64    Reorder window of 64 jobs with the results held in RAM, and the pick over
+       it pipelined, so that it sees a job two cycles after expansion (W64/1:
+       one cycle)
+F32    Slot fills at 32 LLRs and two construction rows a cycle
+S3     A third slot in each engine, the model's bound for fills that overlap the
+       decode beside them
+G1     The next loaded job starts in the cycle after a decode ends
+G0     The next loaded job starts in the cycle in which the decode ends,
+       overlapped with its last steps
+B64    LLR bursts of up to 64 beats, never across a 4 KB boundary, with eight
+       reads in flight as before
+T      The predicted rest of a decode taken from the node counts of its
+       construction (the full fast decode less the cycles spent, plus 8), and a
+       move when it is above 64 cycles
+E8     8 construction store entries (E16: 16)
+P      Registered hit bits, so that the pick prefers a job whose construction is
+       stored among jobs of equal N, and a job whose construction is stored is
+       dispatched also when no entry is free
+R      A job takes the LLR bytes of the other job of its candidate when that job
+       waits with its buffer and both have the same E, N and rate-matching mode.
+       It reads nothing from memory and is recovered into its own buffer in
+       N / 16 cycles
+====== ===========================================================================
+
+The figures of ``make feed-model`` are given in the table below for the test's
+memory settings, as the lowest busy, the mean busy and the count below 92% of
+42 figures on each mix.
+
+============================================= ====================== ======================
+Features added to release 1.1                 Test mix               Search mix
+============================================= ====================== ======================
+None (release 1.1)                            86.8%  92.6%  7        72.8%  79.4%  42
+W64                                           86.5%  94.4%  3        71.2%  79.5%  42
+W64/1                                         86.5%  94.3%  4        71.3%  79.6%  42
+F32                                           88.5%  95.0%  3        72.8%  80.7%  42
+S3                                            84.8%  91.3%  30       71.6%  78.6%  42
+G1                                            87.4%  93.7%  7        72.9%  79.7%  42
+G0                                            87.8%  94.3%  6        73.2%  80.1%  42
+B64                                           86.8%  92.5%  7        73.2%  79.4%  42
+T                                             86.8%  92.6%  7        72.8%  79.4%  42
+E8 or E16                                     86.8%  92.6%  7        72.9%  81.1%  42
+P                                             86.8%  92.6%  7        72.4%  79.9%  42
+R                                             86.8%  92.6%  7        86.5%  90.8%  29
+F32, G1, B64, E8, R (chosen for the design)   89.9%  94.7%  3        89.9%  94.9%  6
+G1, B64, E8, R                                87.4%  93.7%  6        87.8%  93.1%  13
+F32, B64, E8, R                               88.9%  95.1%  4        87.1%  94.1%  8
+F32, G1, E8, R                                89.6%  94.7%  3        89.2%  94.8%  7
+F32, G1, B64, R                               89.9%  94.7%  3        88.5%  93.6%  11
+F32, G1, B64, E8                              89.9%  94.7%  3        73.2%  82.8%  42
+F32, G0, B64, E8, R                           89.6%  95.4%  3        89.3%  95.8%  5
+F32, G0, B64, E8, P, R                        89.6%  95.4%  3        80.6%  91.8%  19
+W64/1, F32, G0, B64, E8, R                    90.2%  97.5%  2        88.2%  95.1%  7
+W64, F32, S3, G0, B64, T, E8, P, R            87.2%  97.1%  3        88.9%  93.8%  10
+============================================= ====================== ======================
+
+No combination reaches 94% on both mixes, and none reaches it on either mix
+alone. The lowest figures stop near 90% because of the tail. In the lowest runs
+of the chosen combination hidden DCIs at N 128 and N 256 are among the last
+jobs, because the largest-N rule dispatches the smaller jobs last or because
+the candidate is among the last to enter the window. The full decode of the
+last of them (268 cycles at N 128, 336 to 393 at N 256) then runs alone after
+the other engine has finished, 7% to 9% of the window. A hit is known only when
+it has been decoded, so no order of dispatch can foresee it. W64 added to the
+chosen combination gives 89.4% on the test mix, whose lowest run then ends with
+an N 128 hit that the window cannot bring forward, and 86.8% on the search mix.
+In the chosen combination the other causes stay small. Slots still loading take
+at most 2.8% of an engine on the test mix and 5.4% on the search mix, the start
+of a loaded job at most 1.6%, and an engine with no job given to it while jobs
+remain to be dispatched at most 4.3% on the search mix.
+
+F32, G1, B64, E8 and R are chosen for the design. Of the combinations whose
+lowest figure on both mixes is within 0.5 points of the best, this one has the
+fewest figures below 92% (9 of 84), and lowest figures closer than that depend
+on where the seeds place their hits rather than on the feed. The features left
+out were rejected for the reasons below.
+
+* W64 shortens the tail of the test mix (at most 6.3% of an engine against
+  10.4%) and gives the best test mix figures, but lowers the search mix. There
+  the larger window draws the level 8 and level 16 jobs, with 54 and 108 beats
+  each, to the front together, and their reads outrun the decodes.
+* S3 lowers both mixes, because a third job bound early to one engine lengthens
+  the tail.
+* G0 gains nothing on G1 in the lowest figures.
+* T changes no figure, because the moves were not held back by the prediction.
+* P lowers the search mix with R to 80.6%, because preferring a stored
+  construction separates the two jobs of a candidate, so that the second no
+  longer finds the first waiting with its bytes.
+* E16 gives the same figures as E8, because a set of this mix has ten keys.
+
+The chosen features are ranked below by the loss of the lowest figure over both
+mixes when each is left out of the choice, per unit of RTL work. The work is an
+estimate in units of about a week of design and verification, and the model
+gives only the loss. R changes what is seen at the ports, because a job that
+takes the bytes of the other job of its candidate reads no LLRs.
+
+======= ========== ============= ===================
+Feature Work       Loss without  Loss per unit
+======= ========== ============= ===================
+R       2          16.6 points   8.3
+E8      0.5        1.4 points    2.9
+G1      1          2.8 points    2.8
+F32     2          2.5 points    1.3
+B64     1          0.6 points    0.6
+======= ========== ============= ===================
+
+At a read latency fixed at 150 cycles the figures of ``make feed-model`` are
+those of the table below, in the same form. B64 gains most there, and the busy
+target cannot be met at this latency with any of the features.
+
+============================================= ====================== ======================
+Features added to release 1.1                 Test mix               Search mix
+============================================= ====================== ======================
+None (release 1.1)                            79.1%  86.9%  39       61.6%  65.1%  42
+B64                                           80.9%  89.3%  34       64.7%  70.9%  42
+F32, G1, B64, E8, R (chosen for the design)   83.4%  91.6%  24       84.3%  90.1%  31
+F32, G1, E8, R                                80.3%  88.8%  39       82.4%  89.1%  35
+W64/1, F32, G0, B64, E8, R                    86.0%  92.8%  17       83.0%  90.8%  23
+============================================= ====================== ======================
 
 Seven buffers are kept from release 1.0. A buffer is held from its dispatch
 until its job starts in the large build, so that a waiting job can move, which
@@ -916,7 +1090,9 @@ takes one buffer beside each decoding engine. Four store entries hold the
 constructions of the jobs that wait with their buffers when the jobs of a set
 use up to four distinct pairs of A and E. A set with more distinct pairs waits
 for an entry to free, and then prepares one construction at a time as release
-1.0 did.
+1.0 did. The model pins an entry from the dispatch of a job to its start, as
+given above. In the search mix, with ten pairs, E8 gains most at a read latency
+of 150 cycles, where more jobs wait with their buffers.
 
 A UCI descriptor becomes one encode job (section 7). The block encodes one or two
 code blocks and writes the coded bits, and the completion follows the last write

@@ -73,7 +73,7 @@ rank-study: $(MODEL_BUILD)/shm_model_test
 
 # Outside CI. Schedule model of the decode feed in the busy test.
 FEED_MODEL_OUT ?= $(MODEL_BUILD)/feed_model.md
-FEED_SRCS      := $(MODEL_DIR)/shm_feed_mix.cpp $(MODEL_DIR)/shm_feed_test.cpp
+FEED_SRCS      := $(MODEL_DIR)/shm_feed_mix_test.cpp $(MODEL_DIR)/shm_feed_test.cpp
 
 $(MODEL_BUILD)/shm_feed_test: $(MODEL_SRCS) $(MODEL_HDRS) $(FEED_SRCS) $(MODEL_DIR)/shm_feed.h
 	@mkdir -p $(MODEL_BUILD)

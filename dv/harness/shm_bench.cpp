@@ -97,8 +97,9 @@ void Bench::step(int cycles) {
     }
     if (rst_n_ && top->probe_take) {
       const uint32_t addr[2] = {top->probe_take_addr0, top->probe_take_addr1};
+      const int      a[2]    = {top->probe_take_a0, top->probe_take_a1};
       for (int e = 0; e < engines; e++)
-        if (top->probe_take >> e & 1) takes.push_back({cycle, e, addr[e]});
+        if (top->probe_take >> e & 1) takes.push_back({cycle, e, addr[e], a[e]});
     }
 
     top->clk = 1;

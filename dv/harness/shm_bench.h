@@ -123,6 +123,7 @@ class Bench : public shm::MemoryView {
     uint64_t cycle;
     int      engine;
     uint32_t llr_addr;
+    int      a;
   };
   std::vector<Take> takes;
 

@@ -84,10 +84,12 @@ module shm_tb_top
     output logic [2:0]                probe_cause1,
     output logic [1:0]                probe_sent,
 
-    // jobs taken for decoding, with their LLR addresses
+    // jobs taken for decoding, with their LLR addresses and sizes
     output logic [1:0]                probe_take,
     output logic [SHM_ADDR_W-1:0]     probe_take_addr0,
-    output logic [SHM_ADDR_W-1:0]     probe_take_addr1
+    output logic [SHM_ADDR_W-1:0]     probe_take_addr1,
+    output logic [SHM_A_W-1:0]        probe_take_a0,
+    output logic [SHM_A_W-1:0]        probe_take_a1
 );
 
   localparam shm_cfg_t CFG = (BUILD == 1) ? SHM_CFG_SMALL : SHM_CFG_LARGE;
@@ -189,6 +191,7 @@ module shm_tb_top
   // result buffer full, 4 ready slot waiting to start
   logic [1:0][2:0] cause;
   logic [1:0][SHM_ADDR_W-1:0] take_addr;
+  logic [1:0][SHM_A_W-1:0]    take_a;
 
 `ifdef SHM_NETLIST
   // a netlist keeps no engine hierarchy to probe
@@ -196,6 +199,7 @@ module shm_tb_top
   assign probe_sent = '0;
   assign probe_take = '0;
   assign take_addr  = '0;
+  assign take_a     = '0;
 `else
   for (genvar e = 0; e < 2; e++) begin : g_probe
     if (e < CFG.num_engines) begin : g_on
@@ -227,11 +231,13 @@ module shm_tb_top
 
       assign probe_take[e] = u_dut.eng_status[e].taken != '0;
       assign take_addr[e]  = u_dut.g_engine[e].u_scl.slot_job[take_slot].llr_addr;
+      assign take_a[e]     = u_dut.g_engine[e].u_scl.slot_job[take_slot].a;
     end else begin : g_off
       assign cause[e]      = 3'd0;
       assign probe_sent[e] = 1'b0;
       assign probe_take[e] = 1'b0;
       assign take_addr[e]  = '0;
+      assign take_a[e]     = '0;
     end
   end
 `endif
@@ -274,5 +280,7 @@ module shm_tb_top
   assign probe_cause1     = cause[1];
   assign probe_take_addr0 = take_addr[0];
   assign probe_take_addr1 = take_addr[1];
+  assign probe_take_a0    = take_a[0];
+  assign probe_take_a1    = take_a[1];
 
 endmodule

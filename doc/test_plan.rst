@@ -482,6 +482,23 @@ perf_noise_p3         The same over the p3 mix (N = 128, 256 and 512)
 perf_busy_fast        perf_busy under the fast rule (FAST_DIS clear) at p3
                       with the fast rule's limit, in both orders
 perf_busy_fast_lat150 The same with a fixed read latency of 150 cycles
+perf_busy_real        Engine busy fraction of each engine under the fast rule
+                      at p3 with its limit, over 48 candidates at aggregation
+                      levels 1 to 16 (12, 12, 12, 8 and 4 at E 108 to 1,728),
+                      each tried at A 39 and A 60 (96 jobs, ten (A, E)
+                      pairs), six hiding a DCI, in aggregation-level order
+                      and in a random order. Every record against the model,
+                      hits in candidate order, the sums of ENG_JOBS,
+                      ENG_EARLY, ENG_BUSY and ENG_MOVED, every job started
+                      exactly once (by LLR address and A), its LLRs read
+                      once, and each engine's idle split. The 92% target is
+                      judged in the large build only
+perf_busy_real_lat150 The same with a fixed read latency of 150 cycles
+store_pairs_overflow  Two N 512 decodes with EE_DIS hold both engines while
+                      ten jobs of ten other (A, E) pairs are dispatched, more
+                      pairs than the four store entries. Every record against
+                      the model, every DCI found, every job started exactly
+                      once, its LLRs read once, and the engine counters
 perf_noise_fast_p1    perf_noise_p1 under the fast rule with its limit,
                       against the fast rule's full decode
 perf_noise_fast_p2    The same at p2
@@ -496,7 +513,8 @@ has a movable job, and no dispatched job waits, must not stay so for more than
 136 cycles, which is the move limit of 128 cycles plus the status and job
 registers. The wrapper also reports each engine's idle cause in every cycle,
 which the busy tests split, and each job that an engine takes with its LLR
-address, from which ``feed_tail`` counts the starts.
+address and A, from which ``feed_tail`` and the tests of the search mix count
+the starts.
 
 In every abort test the memory model logs each AR with its cycle, ID, address
 and length, and the cycle and response of each R beat. From this log the test

@@ -65,47 +65,11 @@ package shm_enc_out_pkg;
   // Tables
   // ===========================================================================
 
-  // 38.212 Table 5.4.1.1-1
-  localparam logic [4:0] SHM_ENC_OUT_SUBBLOCK[32] = '{
-      5'd0,
-      5'd1,
-      5'd2,
-      5'd4,
-      5'd3,
-      5'd5,
-      5'd6,
-      5'd7,
-      5'd8,
-      5'd16,
-      5'd9,
-      5'd17,
-      5'd10,
-      5'd18,
-      5'd11,
-      5'd19,
-      5'd12,
-      5'd20,
-      5'd13,
-      5'd21,
-      5'd14,
-      5'd22,
-      5'd15,
-      5'd23,
-      5'd24,
-      5'd25,
-      5'd26,
-      5'd28,
-      5'd27,
-      5'd29,
-      5'd30,
-      5'd31
-  };
-
   // code word index of circular buffer position n for N = 2^n_log
   function automatic int unsigned shm_enc_out_subblock_src(int unsigned n, int unsigned n_log);
     int unsigned size;
     size = 1 << (n_log - 5);
-    return int'(SHM_ENC_OUT_SUBBLOCK[n/size]) * size + n % size;
+    return int'(SHM_SUBBLOCK_PATTERN[n/size]) * size + n % size;
   endfunction
 
   // smallest T with T (T + 1) / 2 >= e, for e of 1 to 8,192

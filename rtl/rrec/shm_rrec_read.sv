@@ -32,46 +32,10 @@ module shm_rrec_read
   localparam int unsigned Lanes = SHM_ROW_LLRS;
   localparam int unsigned RowW = SHM_ROW_W - 1;
 
-  // 38.212 Table 5.4.1.1-1, sub-block interleaver pattern P(i)
-  localparam logic [4:0] Pattern[32] = '{
-      5'd0,
-      5'd1,
-      5'd2,
-      5'd4,
-      5'd3,
-      5'd5,
-      5'd6,
-      5'd7,
-      5'd8,
-      5'd16,
-      5'd9,
-      5'd17,
-      5'd10,
-      5'd18,
-      5'd11,
-      5'd19,
-      5'd12,
-      5'd20,
-      5'd13,
-      5'd21,
-      5'd14,
-      5'd22,
-      5'd15,
-      5'd23,
-      5'd24,
-      5'd25,
-      5'd26,
-      5'd28,
-      5'd27,
-      5'd29,
-      5'd30,
-      5'd31
-  };
-
   function automatic logic [31:0][4:0] pattern_inverse();
     logic [31:0][4:0] inverse;
     for (int m = 0; m < 32; m++) begin
-      inverse[Pattern[m]] = 5'(m);
+      inverse[SHM_SUBBLOCK_PATTERN[m]] = 5'(m);
     end
     return inverse;
   endfunction

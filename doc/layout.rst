@@ -167,22 +167,31 @@ The synthesis cell counts are those of the layout's own synthesis run. The
 difference to the routed count is mostly hold buffers at BC and the taps.
 
 The area and utilization of scl include its 24 macros (2,451 um2). No
-layout had an antenna violation or an open. The regs, cons, store, search and
-enc rows are those of this revision, laid out by ``make pnr`` (targets
-``pnr-regs``, ``pnr-cons``, ``pnr-store``, ``pnr-search`` and ``pnr-enc``, two
-cores, ``PNR_CORES=2``), because their RTL changed. The enc layout gave the
-same figures as before, because only the type of its construction rows
-changed. The store's core is sized at 20% utilization (``syn/config.mk``), so
-that its four register files fit two to a column. The scl row is that of the
-revision before the store, with fast decoding, and the dma and rrec rows were
-laid out on the RTL of release 1.0. The RTL of these three units did not change
-since, and they were not laid out again. The engine layout of release 1.0 gave
-132 power-grid warnings, each a missing VDD via from M4 to M5 on the M5 stripe
-at the right core edge beside the right column of register files. The engine
+layout had an antenna violation or an open. The regs, cons, store and search
+rows are those of this revision, laid out by ``make pnr`` (targets
+``pnr-regs``, ``pnr-cons``, ``pnr-store`` and ``pnr-search``, two cores,
+``PNR_CORES=2``), because their RTL changed. The rrec and enc rows are those
+of this revision too, laid out again by the targets ``pnr-rrec`` and
+``pnr-enc`` on three cores (``PNR_CORES=3``) after both units came to read the
+sub-block interleaver pattern from ``shm_pkg``. The store's core is sized at
+20% utilization (``syn/config.mk``), so that its four register files fit two
+to a column. The scl row is that of the revision before the store, with fast
+decoding, and the dma row was laid out on the RTL of release 1.0. The RTL of
+these two units did not change since, and they were not laid out again. The
+engine layout of release 1.0 gave 132 power-grid warnings, each a missing VDD
+via from M4 to M5 on the M5 stripe at the right core edge beside the right
+column of register files. The engine
 layout of this revision gave none of these, and one warning that the macro
 grid found no instance. It took about 30 minutes on a machine shared with
-other runs. Rate recovery took 8 minutes of placement and routing and 1 minute
-of equivalence on two cores.
+other runs.
+
+The rrec and enc layouts of this revision gave the same figures as those
+before, and their synthesis the same cell counts, because only the place of
+the pattern table changed. On three cores of a machine loaded by other runs,
+rate recovery took 42 minutes of placement and routing and 6 minutes of
+equivalence, and the encoder 45 and 2 minutes. The synthesized netlist of
+each unit was also proved equal to the RTL of the revision before the change,
+by the equivalence checker through ``tools/rev_equiv.sh``.
 
 An earlier engine layout at a reduced size (two f/g elements per path, with
 four ``fakeregfile_128x64`` in one row at x of 50, 90, 130 and 170 um) did

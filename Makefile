@@ -18,6 +18,15 @@ VENV         := build/venv
 
 include tools/tools.mk
 
+# Verilator's C++ builds go through ccache where it is installed. The cache
+# sits in the build folder, so that it works without a home folder. Verilator
+# precompiles its headers, which ccache takes only with these sloppiness keys.
+export CCACHE_DIR        := $(abspath $(BUILD_DIR))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+ifeq ($(origin OBJCACHE),undefined)
+export OBJCACHE          := $(if $(shell command -v ccache),ccache)
+endif
+
 # =============================================================================
 # Sources
 # =============================================================================
@@ -31,8 +40,12 @@ UNITS        := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 UNIT_TESTS   := $(foreach unit,$(UNITS),$(foreach build,$(BUILDS),$(unit)-b$(build)))
 
 # -O1 builds the testbenches in about two thirds of the time of the default -Os.
-VERILATOR_SIM := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-                 --build-jobs 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+# make test builds them at -O0, which compiled the regs testbench in a third of
+# the time of -O1, because most unit tests run for seconds only.
+VERILATOR_BASE := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+                  --build-jobs 2
+VERILATOR_SIM  := $(VERILATOR_BASE) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+VERILATOR_UNIT := $(VERILATOR_BASE) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: all lint test elab venv synth mutants clean unit-tests model-test harness-test \
@@ -91,24 +104,55 @@ $(BUILD_DIR)/lint/tb-%.ok: FORCE
 # Tests
 # =============================================================================
 
+# Each testbench is built once, with the line and cover-point instrumentation
+# of make coverage and the bind modules of dv/cover, and each run leaves its
+# coverage file. make coverage then only merges, after make test in the same
+# tree. A failed build is recorded rather than fatal, so that the other
+# testbenches still run.
+COVER_BINDS  := $(sort $(wildcard dv/cover/shm_cov_*.sv))
+COVER_FLAGS  := --coverage-line --coverage-user
+COVER_DATA   := $(BUILD_DIR)/cover/data
+UNIT_DEPS    := $(wildcard rtl/*/*.sv rtl/*/*.f dv/unit/*/* dv/tests/cases/* dv/model/*.cpp dv/model/*.h) \
+                $(COVER_BINDS)
+
+$(BUILD_DIR)/unit/%/build.status: $(UNIT_DEPS)
+	@mkdir -p $(@D)
+	@unit=$(firstword $(subst -b, ,$*)); build=$(lastword $(subst -b, ,$*)); \
+	if $(VERILATOR) $(VERILATOR_UNIT) $(COVER_FLAGS) -f dv/unit/$$unit/tb.f $(COVER_BINDS) \
+	     --top tb_$$unit -GBUILD=$$build --Mdir $(@D) > $(@D)/build.log 2>&1; then \
+	  echo built > $@; \
+	else \
+	  echo failed > $@; echo "$* does not build, see $(@D)/build.log"; \
+	fi
+
 # A unit test passes when it builds, exits with 0 and prints a line PASS.
 # Tests named in $(KNOWN_FAILING) run and are reported, but do not fail.
-$(BUILD_DIR)/unit/%.result: FORCE
-	@mkdir -p $(BUILD_DIR)/unit/$*
-	@unit=$(firstword $(subst -b, ,$*)); build=$(lastword $(subst -b, ,$*)); \
-	dir=$(BUILD_DIR)/unit/$*; \
-	if ! $(VERILATOR) $(VERILATOR_SIM) -f dv/unit/$$unit/tb.f --top tb_$$unit -GBUILD=$$build \
-	     --Mdir $$dir > $$dir/build.log 2>&1; then \
+# A run is repeated only when its build, the seed or the time limit changed.
+$(BUILD_DIR)/unit/%.result $(COVER_DATA)/unit/%.dat: $(BUILD_DIR)/unit/%/build.status \
+                                                       $(BUILD_DIR)/unit/run.settings
+	@mkdir -p $(COVER_DATA)/unit
+	@unit=$(firstword $(subst -b, ,$*)); dir=$(BUILD_DIR)/unit/$*; \
+	dat=$(COVER_DATA)/unit/$*.dat; rm -f $$dat; \
+	if ! grep -qx built $$dir/build.status; then \
 	  result="FAIL (build, see $$dir/build.log)"; \
-	elif ! timeout $(UNIT_TIMEOUT) $$dir/Vtb_$$unit $(SIM_ARGS) > $$dir/run.log 2>&1; then \
+	elif ! timeout $(UNIT_TIMEOUT) $$dir/Vtb_$$unit $(SIM_ARGS) +verilator+coverage+file+$$dat \
+	     > $$dir/run.log 2>&1; then \
 	  result="FAIL (exit status, see $$dir/run.log)"; \
 	elif ! grep -qx 'PASS' $$dir/run.log || grep -q '^FAIL' $$dir/run.log; then \
 	  result="FAIL (no PASS line, see $$dir/run.log)"; \
 	else \
 	  result=PASS; \
 	fi; \
-	echo "$$result" > $@; \
+	echo "$$result" > $(BUILD_DIR)/unit/$*.result; \
 	echo "$* $$result"
+
+# Rewritten only when a setting changes, so that make sees the change by time.
+$(BUILD_DIR)/unit/run.settings: FORCE
+	@mkdir -p $(@D)
+	@echo "$(SIM_ARGS) $(UNIT_TIMEOUT)" | cmp -s - $@ || echo "$(SIM_ARGS) $(UNIT_TIMEOUT)" > $@
+
+.SECONDARY: $(foreach test,$(UNIT_TESTS),$(BUILD_DIR)/unit/$(test)/build.status \
+              $(BUILD_DIR)/unit/$(test).result $(COVER_DATA)/unit/$(test).dat)
 
 # The longest builds start first, so that none of them is left to the end.
 UNIT_FIRST := regs types scl search sclsmoke

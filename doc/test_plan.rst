@@ -1183,15 +1183,18 @@ Survived or not judged                          0            0                  
 ===========
 
 ``make coverage`` measures line and branch coverage of rtl/ and the cover
-points of section 8.4. It builds every unit testbench on both builds and both
-harness builds with Verilator's line and user coverage
-(``--coverage-line --coverage-user``) and the bind modules of dv/cover, runs
-the unit testbenches and every top-level and perf test of ``make test`` on them,
-and merges the coverage files with dv/cover/cover_report.py. The bind modules
-connect to internal signals by name, so the RTL is compiled unchanged. A test
-that fails or crashes here fails ``make coverage`` unless dv/known_failing.txt
-lists it, by the names that ``make test`` uses. A listed test is reported, and
-its coverage file is still required.
+points of section 8.4. The unit testbenches of both builds and both harness
+builds of ``make test`` are built with Verilator's line and user coverage
+(``--coverage-line --coverage-user``) and the bind modules of dv/cover, and
+every run of a unit testbench and of a top-level or perf test leaves its
+coverage file in build/cover/data. ``make coverage`` merges these files with
+dv/cover/cover_report.py. It builds and runs only the testbenches whose
+coverage file is missing or older than their build, so after ``make test`` in
+the same tree it only merges, and in a clean tree it runs every test itself.
+The bind modules connect to internal signals by name, so the RTL is compiled
+unchanged. A test that fails or crashes fails ``make coverage`` unless
+dv/known_failing.txt lists it, by the names that ``make test`` uses. A listed
+test is reported, and its coverage file is still required.
 
 8.1 Counting
 ------------

@@ -33,7 +33,7 @@ HARNESS_PERF     := perf_cycles perf_busy perf_busy_lat150 perf_noise_p1 perf_no
 HARNESS_MODEL    := $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))
 HARNESS_SRCS     := $(wildcard $(HARNESS_DIR)/*.cpp) $(HARNESS_MODEL)
 HARNESS_DEPS     := $(HARNESS_SRCS) $(wildcard $(HARNESS_DIR)/*.h dv/model/*.h) \
-                    dv/tb/shm_tb_top.sv rtl/shm_top.f $(wildcard rtl/*/*.f rtl/*/*.sv)
+                    dv/tb/shm_tb_top.sv rtl/shm_top.f $(wildcard rtl/*/*.f rtl/*/*.sv) $(COVER_BINDS)
 
 HARNESS_BUILD_JOBS ?= 2
 HARNESS_VERILATOR  ?= verilator
@@ -52,6 +52,8 @@ HARNESS_CFLAGS   := -std=c++17 -I$(abspath dv/model) -I$(abspath $(HARNESS_DIR))
 # Builds: large is BUILD 0, small is BUILD 1
 # -----------------------------------------------------------------------------
 
+# Both builds carry the coverage instrumentation and the bind modules of
+# dv/cover, so that one run of each test serves make test and make coverage.
 define HARNESS_BUILD_RULE
 $(HARNESS_OUT)/$(1)/shm_harness: $(HARNESS_DEPS)
 	@mkdir -p $(HARNESS_OUT)/$(1)
@@ -61,8 +63,8 @@ $(HARNESS_OUT)/$(1)/shm_harness: $(HARNESS_DEPS)
 	  || (tail -40 $(HARNESS_OUT)/$(1).build.log; false)
 endef
 
-$(eval $(call HARNESS_BUILD_RULE,large,0,))
-$(eval $(call HARNESS_BUILD_RULE,small,1,))
+$(eval $(call HARNESS_BUILD_RULE,large,0,$(COVER_FLAGS),$(COVER_BINDS)))
+$(eval $(call HARNESS_BUILD_RULE,small,1,$(COVER_FLAGS),$(COVER_BINDS)))
 
 harness-build: $(foreach b,$(HARNESS_BUILDS),$(HARNESS_OUT)/$(b)/shm_harness)
 
@@ -70,10 +72,31 @@ harness-build: $(foreach b,$(HARNESS_BUILDS),$(HARNESS_OUT)/$(b)/shm_harness)
 # Runs
 # -----------------------------------------------------------------------------
 
-harness-test: harness-build $(HARNESS_VECTORS)/dci_al8_al16.txt
-	bash $(HARNESS_DIR)/shm_run.sh $(HARNESS_OUT) "$(HARNESS_BUILDS)" \
-	  "$(HARNESS_TESTS) $(HARNESS_PERF)" $(HARNESS_SEED) $(HARNESS_JOBS) $(HARNESS_KNOWN) \
-	  $(HARNESS_VECTORS)
+# Every test runs on both builds and writes its coverage file. The summary is
+# kept with the exit status of the run, so that the tests run again only when
+# a build, the vectors, the test lists, the known failures or the seed change.
+HARNESS_SUMMARY  := $(HARNESS_OUT)/summary.log
+HARNESS_INPUTS   := $(foreach b,$(HARNESS_BUILDS),$(HARNESS_OUT)/$(b)/shm_harness) \
+                    $(HARNESS_VECTORS)/dci_al8_al16.txt $(HARNESS_VECTORS)/pbch_frames.txt \
+                    $(HARNESS_DIR)/harness.mk $(HARNESS_DIR)/shm_run.sh $(HARNESS_KNOWN) \
+                    $(HARNESS_OUT)/run.settings
+
+$(HARNESS_SUMMARY): $(HARNESS_INPUTS)
+	@rm -f $@ $@.status
+	@rm -rf $(COVER_DATA)/harness
+	@status=0; \
+	bash $(HARNESS_DIR)/shm_run.sh $(HARNESS_OUT) "$(HARNESS_BUILDS)" "$(HARNESS_TESTS) $(HARNESS_PERF)" \
+	  $(HARNESS_SEED) $(HARNESS_JOBS) $(HARNESS_KNOWN) $(HARNESS_VECTORS) $(COVER_DATA)/harness \
+	  > $@.part 2>&1 || status=$$?; \
+	echo $$status > $@.status; mv $@.part $@
+
+$(HARNESS_OUT)/run.settings: FORCE
+	@mkdir -p $(@D)
+	@echo "$(HARNESS_SEED)" | cmp -s - $@ || echo "$(HARNESS_SEED)" > $@
+
+harness-test: $(HARNESS_SUMMARY)
+	@cat $(HARNESS_SUMMARY)
+	@test "$$(cat $(HARNESS_SUMMARY).status)" = 0
 
 perf: harness-build
 	bash $(HARNESS_DIR)/shm_run.sh $(HARNESS_OUT) "$(HARNESS_BUILDS)" "$(HARNESS_PERF)" \

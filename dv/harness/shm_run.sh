@@ -25,16 +25,23 @@ run_one() {
   local log="$out/logs/$build.$test.log"
   local extra=()
   [ -n "$coverage" ] && extra=(--coverage "$coverage/$build")
+  local started=$SECONDS
   "$out/$build/shm_harness" --test "$test" --seed "$seed" --vectors "$vectors" "${extra[@]}" \
     +verilator+rand+reset+2 "+verilator+seed+$seed" >"$log" 2>&1
   echo $? >"$log.rc"
+  echo $((SECONDS - started)) >"$log.seconds"
 }
 export -f run_one
 export out seed vectors coverage
 
-for build in $builds; do
+# The perf tests run longest, so they start first and none is left to the end.
+for first in yes no; do
   for test in $tests; do
-    echo "$build $test"
+    [[ $test == perf_* ]] && perf=yes || perf=no
+    [ "$perf" = "$first" ] || continue
+    for build in $builds; do
+      echo "$build $test"
+    done
   done
 done | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"'
 

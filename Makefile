@@ -48,7 +48,7 @@ VERILATOR_SIM  := $(VERILATOR_BASE) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 VERILATOR_UNIT := $(VERILATOR_BASE) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all lint test elab venv synth mutants clean unit-tests model-test harness-test \
+.PHONY: all lint test elab venv synth mutants clean unit-tests unit-results model-test harness-test \
         header-check sim-test vectors FORCE
 
 all: lint test elab
@@ -159,8 +159,16 @@ UNIT_FIRST := regs types scl search sclsmoke
 UNIT_ORDER := $(foreach unit,$(UNIT_FIRST),$(filter $(unit)-b%,$(UNIT_TESTS))) \
               $(filter-out $(foreach unit,$(UNIT_FIRST),$(unit)-b%),$(UNIT_TESTS))
 
-unit-tests: $(addprefix $(BUILD_DIR)/unit/,$(addsuffix .result,$(UNIT_ORDER)))
+# The unit testbenches build in a make of their own that shares the job slots.
+# In one make, the slots would go to every unit build in turn before the
+# harness runs start, even when the harness builds ended long before.
+UNIT_RESULTS := $(addprefix $(BUILD_DIR)/unit/,$(addsuffix .result,$(UNIT_ORDER)))
+
+unit-results: $(UNIT_RESULTS)
+
+unit-tests:
 	@test -n "$(UNIT_TESTS)" || { echo "test: no unit testbench found"; exit 1; }
+	@$(MAKE) --no-print-directory unit-results
 	@failed=0; \
 	echo "unit test summary (seed $(SEED))"; \
 	for test in $(UNIT_TESTS); do \

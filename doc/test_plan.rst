@@ -24,6 +24,14 @@ likelihood-ratio recursion of Arikan's "Channel Polarization" (Sections I-C
 and VIII), the erasure-channel Bhattacharyya recursion, and the job handling
 of specification section 5. The tables of 38.212 are taken from py3gpp 0.6.0.
 
+CI runs ``make lint test elab coverage formal mutants`` through ``.ci/run``.
+Every unit testbench and both harness builds are built once, with the coverage
+instrumentation of section 8, so that each test runs once for ``make test`` and
+``make coverage``. The unit testbenches are compiled at ``-O0``, because most
+of them run for seconds, and the harness at ``-O1``, because its tests run for
+minutes. On four cores or more ``make formal`` runs beside the other targets
+on a quarter of the cores.
+
 2. Unit testbenches
 ===================
 
@@ -1240,9 +1248,8 @@ Total    4623 of 4637  99.7%     2019 of 2035     99.2%     make coverage
 
 All 135 cover points were hit. The code that stays uncovered is listed with
 its reasons in section 8.5. ``make coverage`` took 731 s at ``-j8`` on 8
-cores in that CI run, most of it in the two harness builds with coverage.
-``make test`` keeps its own builds, because the coverage builds run the tests
-three to five times slower.
+cores in that CI run, most of it in the two harness builds with coverage, which
+then were separate from the builds of ``make test``.
 
 8.3 Exclusions
 --------------

@@ -15,7 +15,7 @@ COVER_HARNESS    := $(HARNESS_TESTS) $(HARNESS_PERF)
 COVER_HARNESS_DATS := $(foreach build,$(HARNESS_BUILDS),\
                         $(foreach test,$(COVER_HARNESS),$(COVER_DATA)/harness/$(build)_$(test).dat))
 
-.PHONY: coverage cover-units cover-harness
+.PHONY: coverage cover-units cover-unit-data cover-harness
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -26,7 +26,12 @@ COVER_HARNESS_DATS := $(foreach build,$(HARNESS_BUILDS),\
 # and run here. A test that fails or crashes fails this target unless
 # $(KNOWN_FAILING) lists it, by the same names as make test. A listed test must
 # still write its coverage file.
-cover-units: $(COVER_UNIT_ORDER)
+# As in make test, the unit runs go through a make of their own. With test
+# among the goals they wait for it and find its runs up to date.
+cover-unit-data: $(COVER_UNIT_ORDER)
+
+cover-units: $(if $(filter test,$(MAKECMDGOALS)),| unit-tests)
+	@$(MAKE) --no-print-directory cover-unit-data
 	@failed=0; \
 	for test in $(UNIT_TESTS); do \
 	  unit=$${test%-b*}; dat=$(COVER_DATA)/unit/$$test.dat; \

@@ -30,6 +30,10 @@ HARNESS_PERF     := perf_cycles perf_busy perf_busy_lat150 perf_noise_p1 perf_no
                     perf_cycles_fast perf_busy_fast perf_busy_fast_lat150 \
                     perf_noise_fast_p1 perf_noise_fast_p2 perf_noise_fast_p3
 
+# longest runs, which start first
+HARNESS_FIRST    := ee_dis_invariance ee_counters desc_read_after_write cover_abort_stages feed_tail \
+                    fast_corners ee_limit_edge move_abort
+
 HARNESS_MODEL    := $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))
 HARNESS_SRCS     := $(wildcard $(HARNESS_DIR)/*.cpp) $(HARNESS_MODEL)
 HARNESS_DEPS     := $(HARNESS_SRCS) $(wildcard $(HARNESS_DIR)/*.h dv/model/*.h) \
@@ -85,8 +89,9 @@ $(HARNESS_SUMMARY): $(HARNESS_INPUTS)
 	@rm -f $@ $@.status
 	@rm -rf $(COVER_DATA)/harness
 	@status=0; \
-	bash $(HARNESS_DIR)/shm_run.sh $(HARNESS_OUT) "$(HARNESS_BUILDS)" "$(HARNESS_TESTS) $(HARNESS_PERF)" \
-	  $(HARNESS_SEED) $(HARNESS_JOBS) $(HARNESS_KNOWN) $(HARNESS_VECTORS) $(COVER_DATA)/harness \
+	SHM_FIRST="$(HARNESS_FIRST)" bash $(HARNESS_DIR)/shm_run.sh $(HARNESS_OUT) "$(HARNESS_BUILDS)" \
+	  "$(HARNESS_TESTS) $(HARNESS_PERF)" $(HARNESS_SEED) $(HARNESS_JOBS) $(HARNESS_KNOWN) $(HARNESS_VECTORS) \
+	  $(COVER_DATA)/harness \
 	  > $@.part 2>&1 || status=$$?; \
 	echo $$status > $@.status; mv $@.part $@
 

@@ -34,11 +34,12 @@ run_one() {
 export -f run_one
 export out seed vectors coverage
 
-# The perf tests run longest, so they start first and none is left to the end.
-for first in yes no; do
+# The tests in SHM_FIRST run longest, so they start first and none of them is
+# left to the end. The summary keeps the order of TESTS.
+for pass in first rest; do
   for test in $tests; do
-    [[ $test == perf_* ]] && perf=yes || perf=no
-    [ "$perf" = "$first" ] || continue
+    [[ " ${SHM_FIRST:-} " == *" $test "* ]] && group=first || group=rest
+    [ "$group" = "$pass" ] || continue
     for build in $builds; do
       echo "$build $test"
     done

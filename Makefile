@@ -40,12 +40,15 @@ UNITS        := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 UNIT_TESTS   := $(foreach unit,$(UNITS),$(foreach build,$(BUILDS),$(unit)-b$(build)))
 
 # -O1 builds the testbenches in about two thirds of the time of the default -Os.
-# make test builds them at -O0, which compiled the regs testbench in a third of
-# the time of -O1, because most unit tests run for seconds only.
+# make test builds most of them at -O0, which compiled the regs testbench in a
+# third of the time of -O1, because their runs take seconds. The units of
+# UNIT_OPT_O1 keep -O1, because at -O0 the scl run took 137 s of CPU.
+UNIT_OPT_O1    := scl
 VERILATOR_BASE := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
                   --build-jobs 2
 VERILATOR_SIM  := $(VERILATOR_BASE) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
-VERILATOR_UNIT := $(VERILATOR_BASE) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+VERILATOR_UNIT  = $(VERILATOR_BASE) \
+                  -MAKEFLAGS "OPT_FAST=$(if $(filter $(UNIT_OPT_O1),$(firstword $(subst -b, ,$*))),-O1,-O0) OPT_SLOW=-O0"
 SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: all lint test elab venv synth mutants clean unit-tests unit-results model-test harness-test \

@@ -28,9 +28,10 @@ CI runs ``make lint test elab coverage formal mutants`` through ``.ci/run``.
 Every unit testbench and both harness builds are built once, with the coverage
 instrumentation of section 8, so that each test runs once for ``make test`` and
 ``make coverage``. The unit testbenches are compiled at ``-O0``, because most
-of them run for seconds, and the harness at ``-O1``, because its tests run for
-minutes. On four cores or more ``make formal`` runs beside the other targets
-on a quarter of the cores.
+of them run for seconds, and the scl testbench and the harness at ``-O1``,
+because their runs are long enough to repay the longer compile. On four cores
+or more ``make formal`` runs beside the other targets on a quarter of the
+cores.
 
 2. Unit testbenches
 ===================

@@ -1201,7 +1201,9 @@ dv/cover/cover_report.py. It builds and runs only the testbenches whose
 coverage file is missing or older than their build, so after ``make test`` in
 the same tree it only merges, and in a clean tree it runs every test itself.
 The bind modules connect to internal signals by name, so the RTL is compiled
-unchanged. A test that fails or crashes fails ``make coverage`` unless
+unchanged. On seed 1 the 90 figure lines of the top-level tests and every
+top-level result were the same from the instrumented harness builds as from
+builds without coverage. A test that fails or crashes fails ``make coverage`` unless
 dv/known_failing.txt lists it, by the names that ``make test`` uses. A listed
 test is reported, and its coverage file is still required.
 

@@ -30,8 +30,8 @@ instrumentation of section 8, so that each test runs once for ``make test`` and
 ``make coverage``. The unit testbenches are compiled at ``-O0``, because most
 of them run for seconds, and the scl testbench and the harness at ``-O1``,
 because their runs are long enough to repay the longer compile. On four cores
-or more ``make formal`` runs beside the other targets on a quarter of the
-cores.
+or more ``make formal`` runs beside the other targets, which run at a lower
+priority so that no proof is slowed towards its time limit.
 
 2. Unit testbenches
 ===================

@@ -24,6 +24,15 @@ likelihood-ratio recursion of Arikan's "Channel Polarization" (Sections I-C
 and VIII), the erasure-channel Bhattacharyya recursion, and the job handling
 of specification section 5. The tables of 38.212 are taken from py3gpp 0.6.0.
 
+CI runs ``make lint test elab coverage formal mutants`` through ``.ci/run``.
+Every unit testbench and both harness builds are built once, with the coverage
+instrumentation of section 8, so that each test runs once for ``make test`` and
+``make coverage``. The unit testbenches are compiled at ``-O0``, because most
+of them run for seconds, and the scl testbench and the harness at ``-O1``,
+because their runs are long enough to repay the longer compile. On four cores
+or more ``make formal`` runs beside the other targets, which run at a lower
+priority so that no proof is slowed towards its time limit.
+
 2. Unit testbenches
 ===================
 
@@ -1201,15 +1210,20 @@ Survived or not judged                          0            0                  
 ===========
 
 ``make coverage`` measures line and branch coverage of rtl/ and the cover
-points of section 8.4. It builds every unit testbench on both builds and both
-harness builds with Verilator's line and user coverage
-(``--coverage-line --coverage-user``) and the bind modules of dv/cover, runs
-the unit testbenches and every top-level and perf test of ``make test`` on them,
-and merges the coverage files with dv/cover/cover_report.py. The bind modules
-connect to internal signals by name, so the RTL is compiled unchanged. A test
-that fails or crashes here fails ``make coverage`` unless dv/known_failing.txt
-lists it, by the names that ``make test`` uses. A listed test is reported, and
-its coverage file is still required.
+points of section 8.4. The unit testbenches of both builds and both harness
+builds of ``make test`` are built with Verilator's line and user coverage
+(``--coverage-line --coverage-user``) and the bind modules of dv/cover, and
+every run of a unit testbench and of a top-level or perf test leaves its
+coverage file in build/cover/data. ``make coverage`` merges these files with
+dv/cover/cover_report.py. It builds and runs only the testbenches whose
+coverage file is missing or older than their build, so after ``make test`` in
+the same tree it only merges, and in a clean tree it runs every test itself.
+The bind modules connect to internal signals by name, so the RTL is compiled
+unchanged. On seed 1 the 90 figure lines of the top-level tests and every
+top-level result were the same from the instrumented harness builds as from
+builds without coverage. A test that fails or crashes fails ``make coverage`` unless
+dv/known_failing.txt lists it, by the names that ``make test`` uses. A listed
+test is reported, and its coverage file is still required.
 
 8.1 Counting
 ------------
@@ -1255,9 +1269,8 @@ Total    4623 of 4637  99.7%     2019 of 2035     99.2%     make coverage
 
 All 135 cover points were hit. The code that stays uncovered is listed with
 its reasons in section 8.5. ``make coverage`` took 731 s at ``-j8`` on 8
-cores in that CI run, most of it in the two harness builds with coverage.
-``make test`` keeps its own builds, because the coverage builds run the tests
-three to five times slower.
+cores in that CI run, most of it in the two harness builds with coverage, which
+then were separate from the builds of ``make test``.
 
 8.3 Exclusions
 --------------

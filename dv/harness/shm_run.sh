@@ -25,16 +25,24 @@ run_one() {
   local log="$out/logs/$build.$test.log"
   local extra=()
   [ -n "$coverage" ] && extra=(--coverage "$coverage/$build")
+  local started=$SECONDS
   "$out/$build/shm_harness" --test "$test" --seed "$seed" --vectors "$vectors" "${extra[@]}" \
     +verilator+rand+reset+2 "+verilator+seed+$seed" >"$log" 2>&1
   echo $? >"$log.rc"
+  echo $((SECONDS - started)) >"$log.seconds"
 }
 export -f run_one
 export out seed vectors coverage
 
-for build in $builds; do
+# The tests in SHM_FIRST run longest, so they start first and none of them is
+# left to the end. The summary keeps the order of TESTS.
+for pass in first rest; do
   for test in $tests; do
-    echo "$build $test"
+    [[ " ${SHM_FIRST:-} " == *" $test "* ]] && group=first || group=rest
+    [ "$group" = "$pass" ] || continue
+    for build in $builds; do
+      echo "$build $test"
+    done
   done
 done | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"'
 

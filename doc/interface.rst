@@ -105,16 +105,31 @@ ignored.
 ---------------
 
 The master has 32-bit addresses, 128-bit data and 4-bit IDs. It issues INCR bursts
-of at most 16 beats of 16 bytes (AxSIZE = 4). AxCACHE is 0011, AxPROT is 000,
-AxLOCK and AxQOS are 0. At most eight read bursts and eight write bursts are
-outstanding.
+of 16-byte beats (AxSIZE = 4). AxCACHE is 0011, AxPROT is 000, AxLOCK and AxQOS
+are 0. At most eight read bursts and eight write bursts are outstanding.
 
 Every access covers exactly the 16-byte beats that hold at least one byte of its
 data, also for data at any byte alignment, so AxADDR is always a multiple of 16.
-A write strobes only the bytes of its data. The beats are split into bursts at
-every 256-byte boundary, so no burst crosses a 4 KB boundary. Software must not
-place a ring, table, buffer or array so that it runs past address 0xFFFF_FFFF.
-The outcome is undefined if it does.
+A write strobes only the bytes of its data. The beats of an access are split into
+bursts at the boundaries listed in the table below. The first burst runs from the
+first beat to the next boundary or to the last beat, and every later burst starts
+on a boundary, so AxLEN + 1 is the number of beats up to the next boundary or to
+the end of the access. Both boundaries divide 4 KB, so no burst crosses a 4 KB
+boundary. Software must not place a ring, table, buffer or array so that it runs
+past address 0xFFFF_FFFF. The outcome is undefined if it does.
+
+=================================== ========== ==============
+Access                              Boundary   Longest burst
+=================================== ========== ==============
+LLR reads (read ID 2)               1 KB       64 beats
+Every other read, every write       256 bytes  16 beats
+=================================== ========== ==============
+
+The LLR reads take the longer bursts because they alone are bound by the read
+latency. Eight 64-beat bursts in flight hold 8 KB, which covers a read latency of
+150 cycles, where eight 16-beat bursts hold 2 KB (section 5.6). The boundary is a
+constant of each client's splitter, so the other clients keep their 16-beat
+bursts at no cost, and their traffic is that of release 1.1.
 
 Each client has its own ID, so responses of one client return in order. Responses
 of different IDs may return in any order. The IDs are listed in the table below.
@@ -129,7 +144,12 @@ ID Read client                    ID Write client
 == ============================== == ==============================
 
 R data is always accepted (RREADY is high whenever a read is outstanding), because
-a client issues a read only when it can take all of its data.
+a client issues a read only when it can take all of its data. This right is
+decided per request, before any of its bursts, and never depends on the burst
+length. Rate recovery requests a job's LLRs only into a free LLR buffer that holds
+all of them, and the master takes one R beat a cycle of any ID and burst and
+passes it to its client, so the 64 beats of an LLR burst are taken as the 16 of
+any other burst are.
 
 Bursts of different clients are issued in any order on AR and AW, and the block
 accepts R beats of different IDs interleaved. W beats are sent in AW order, and
@@ -137,9 +157,28 @@ the W beats of one burst are never interleaved with those of another. Reads and
 writes are not ordered against each other, even to the same address.
 
 An SLVERR or DECERR response on any beat of a read or write fails the request it
-belongs to. A failed request is still completed on the bus. The remaining bursts
-of a failed read are issued and their data is discarded, and every beat of a
-failed write is sent. Section 5.5 gives the effect on the job.
+belongs to. A failed request is still completed on the bus. The remaining beats
+of the failing burst and the remaining bursts of a failed read are issued and
+taken, and their data is discarded, and every beat of a failed write is sent.
+Section 5.5 gives the effect on the job.
+
+The longer LLR bursts meet other events with the outcomes listed in the table
+below.
+
+=============================================== ==================================================
+Meeting                                         Outcome
+=============================================== ==================================================
+SLVERR or DECERR on a beat inside a 64-beat     The LLR read fails. The rest of the burst and the
+LLR burst                                       later bursts of the read are taken and discarded,
+                                                and the job fails as in section 5.5
+Ring abort after a 64-beat LLR burst of a job   The read is completed with all of its bursts, as
+of the ring was issued                          is every request formed before the abort, and the
+                                                abort waits for its last R beat (section 5.7)
+Eight LLR bursts outstanding                    A read of another client waits until one of them
+                                                has returned its last beat
+Reset                                           As for every burst (section 2.4). A burst cut off
+                                                is never resumed or completed
+=============================================== ==================================================
 
 2.3 AXI4-Lite slave
 -------------------
@@ -936,7 +975,9 @@ rate recovery, construction, the engines and the encoder, and an engine decoding
 such a job stops at once. From the first cycle of the abort no new request is
 formed for a job of the ring. Requests formed before it, at most three for each
 AXI client of the master (section 2.2), are still sent whole with all of their
-bursts, and their responses are awaited like those of any other transfer.
+bursts, and their responses are awaited like those of any other transfer. An
+LLR read can hold bursts of up to 64 beats (section 2.2), so the wait ends with
+the last beat of its last burst.
 Apart from these, the only writes of the ring are the completion records of
 the abort. The block then waits until every AXI read and write that it has
 issued for a job of the ring has its response, so that no late data reaches a

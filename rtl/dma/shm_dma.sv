@@ -249,8 +249,12 @@ module shm_dma
   assert property (@(posedge clk) disable iff (!rst_ni)
       w_valid && !axi_rsp_i.w_ready |=> w_valid && $stable(w));
 
+  // LLR bursts run to 64 beats inside 1 KB, the others to 16 inside 256 bytes
   ar_burst_len :
-  assert property (@(posedge clk) disable iff (!rst_ni) ar_valid |-> ar.len <= 8'd15);
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ar_valid |-> (ar.id == SHM_AXI_ID_W'(SHM_RD_LLR)
+      ? 9'(ar.addr[9:4]) + {1'b0, ar.len} <= 9'd63
+      : 9'(ar.addr[7:4]) + {1'b0, ar.len} <= 9'd15));
 
   aw_burst_len :
   assert property (@(posedge clk) disable iff (!rst_ni) aw_valid |-> aw.len <= 8'd15);

@@ -9,6 +9,8 @@ module shm_dma_rd
     parameter shm_cfg_t CFG = SHM_CFG_LARGE,
     // clients whose bursts issue only into an empty AR register
     parameter logic [SHM_RD_CLIENTS-1:0] DIRECT = SHM_RD_CLIENTS'(1) << SHM_RD_DESC,
+    // clients whose bursts run to 64 beats, split at 1 KB
+    parameter logic [SHM_RD_CLIENTS-1:0] LONG = SHM_RD_CLIENTS'(1) << SHM_RD_LLR,
     localparam int unsigned Clients = SHM_RD_CLIENTS,
     localparam int unsigned ClientW = $clog2(Clients)
 ) (
@@ -38,13 +40,17 @@ module shm_dma_rd
   localparam int unsigned BeatW = SHM_ADDR_W - 4;
   localparam int unsigned CountW = SHM_DMA_LEN_W - 3;
 
+  // log2 of the beats in a burst block
+  localparam int unsigned ShortW = 4;
+  localparam int unsigned LongW = 6;
+
   // ===========================================================================
   // Burst splitting per client
   // ===========================================================================
 
   typedef struct packed {
     logic [BeatW-1:0]         beat;
-    logic [3:0]               len;
+    logic [LongW-1:0]         len;
     logic                     first;
     logic [3:0]               offset;
     logic [CountW-1:0]        beats;
@@ -64,7 +70,13 @@ module shm_dma_rd
   logic                 issue;
 
   for (genvar c = 0; c < Clients; c++) begin : g_split
-    shm_dma_split u_split (
+    localparam int unsigned BlockW = LONG[c] ? LongW : ShortW;
+
+    logic [BlockW-1:0] len;
+
+    shm_dma_split #(
+        .BLOCK_W(BlockW)
+    ) u_split (
         .clk           (clk),
         .rst_ni        (rst_ni),
         .enable_i      (enable_i),
@@ -79,7 +91,7 @@ module shm_dma_rd
         .burst_valid_o (split_valid[c]),
         .burst_ready_i (arb_gnt[c] && issue),
         .burst_beat_o  (split[c].beat),
-        .burst_len_o   (split[c].len),
+        .burst_len_o   (len),
         .burst_first_o (split[c].first),
         .burst_last_o  (),
         .req_offset_o  (split[c].offset),
@@ -90,7 +102,8 @@ module shm_dma_rd
         .burst_cancel_o(split_cancel[c])
     );
 
-    assign arb_req[c] = split_valid[c];
+    assign split[c].len = LongW'(len);
+    assign arb_req[c]   = split_valid[c];
   end
 
   // Bursts, not requests, take turns, so a long LLR read never holds up a
@@ -150,7 +163,7 @@ module shm_dma_rd
   assign ar_next = '{
           id: SHM_AXI_ID_W'(arb_idx),
           addr: {burst.beat, 4'h0},
-          len: {4'h0, burst.len},
+          len: 8'(burst.len),
           size: 3'd4,
           burst: SHM_AXI_INCR,
           lock: 1'b0,
@@ -242,9 +255,12 @@ module shm_dma_rd
   assert property (@(posedge clk) disable iff (!rst_ni)
       r_valid_i |-> r_i.id < SHM_AXI_ID_W'(Clients));
 
-  ar_in_page :
+  // a burst stays inside one block of its client, so inside 4 KB
+  ar_in_block :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      ar_valid_o |-> ar_o.len[7:4] == '0 && {1'b0, ar_o.addr[11:4]} + 9'(ar_o.len[3:0]) < 9'd256);
+      ar_valid_o |-> (LONG[ar_o.id[ClientW-1:0]]
+      ? ar_o.len[7:6] == '0 && {1'b0, ar_o.addr[9:4]} + 7'(ar_o.len[5:0]) < 7'd64
+      : ar_o.len[7:4] == '0 && {1'b0, ar_o.addr[7:4]} + 5'(ar_o.len[3:0]) < 5'd16));
 
   // ARVALID of a direct client rises in the cycle after its issue
   direct_issue_raises_next :

@@ -6,8 +6,10 @@
 module shm_dma_split
   import shm_pkg::*;
 #(
-    localparam int unsigned BeatW  = SHM_ADDR_W - 4,
-    localparam int unsigned CountW = SHM_DMA_LEN_W - 3
+    // bursts end at every 2**BLOCK_W-beat boundary
+    parameter  int unsigned BLOCK_W = 4,
+    localparam int unsigned BeatW   = SHM_ADDR_W - 4,
+    localparam int unsigned CountW  = SHM_DMA_LEN_W - 3
 ) (
     input  logic                     clk,
     input  logic                     rst_ni,
@@ -23,7 +25,7 @@ module shm_dma_split
     output logic                     burst_valid_o,
     input  logic                     burst_ready_i,
     output logic [        BeatW-1:0] burst_beat_o,
-    output logic [              3:0] burst_len_o,
+    output logic [      BLOCK_W-1:0] burst_len_o,
     output logic                     burst_first_o,
     output logic                     burst_last_o,
     output logic [              3:0] req_offset_o,
@@ -102,8 +104,8 @@ module shm_dma_split
   // Burst stage
   // ===========================================================================
 
-  // The first burst runs to the next 256-byte boundary and every later one
-  // starts on one, so no burst is over 16 beats or crosses 4 KB.
+  // The first burst runs to the next block boundary and every later one
+  // starts on one, so no burst is over one block or crosses 4 KB.
   logic                     burst_valid_q;
   logic [        BeatW-1:0] beat_q;
   logic [       CountW-1:0] left_q;
@@ -114,13 +116,13 @@ module shm_dma_split
   logic                     extra_q;
   logic [SHM_DMA_TAG_W-1:0] tag_q;
 
-  logic [              3:0] seg_m1;
+  logic [      BLOCK_W-1:0] seg_m1;
   logic                     seg_last;
   logic                     burst_take;
   logic                     burst_drop;
   logic                     next_valid;
 
-  assign seg_m1 = 4'hf - beat_q[3:0];
+  assign seg_m1 = '1 - beat_q[BLOCK_W-1:0];
   assign seg_last = left_q <= CountW'(seg_m1);
   assign burst_take = burst_valid_q && burst_ready_i;
   assign burst_drop = cancel_i && burst_valid_q && first_q && tag_match(
@@ -148,15 +150,15 @@ module shm_dma_split
       extra_q  <= req_extra_q;
       tag_q    <= req_tag_q;
     end else if (burst_take && !seg_last) begin
-      beat_q  <= {beat_q[BeatW-1:4] + 1'b1, 4'h0};
-      left_q  <= left_q + CountW'(beat_q[3:0]) - CountW'(16);
+      beat_q  <= {beat_q[BeatW-1:BLOCK_W] + 1'b1, BLOCK_W'(0)};
+      left_q  <= left_q + CountW'(beat_q[BLOCK_W-1:0]) - CountW'(2 ** BLOCK_W);
       first_q <= 1'b0;
     end
   end
 
   assign burst_valid_o  = burst_valid_q;
   assign burst_beat_o   = beat_q;
-  assign burst_len_o    = seg_last ? left_q[3:0] : seg_m1;
+  assign burst_len_o    = seg_last ? left_q[BLOCK_W-1:0] : seg_m1;
   assign burst_first_o  = first_q;
   assign burst_last_o   = seg_last;
   assign req_offset_o   = offset_q;
@@ -177,7 +179,8 @@ module shm_dma_split
 
   burst_in_block :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      burst_valid_o |-> {1'b0, burst_beat_o[3:0]} + {1'b0, burst_len_o} <= 5'd15);
+      burst_valid_o |-> {1'b0, burst_beat_o[BLOCK_W-1:0]} + {1'b0, burst_len_o}
+      <= (BLOCK_W + 1)'(2 ** BLOCK_W - 1));
 
   // a burst is held until taken, unless a cancel drops its request first
   burst_held :

@@ -41,7 +41,11 @@ dma          AXI4 slave model with random stalls on all five channels, random
              once, W ahead of AW, protocol checks from the slave side,
              cancels on every read client and the descriptor AR raised in
              the cycle after its issue, requests of 1 to 65,535 bytes at
-             four offsets, one 8 KB read and one 4 KB write at full bus rate
+             four offsets, one 8 KB read and one 4 KB write at full bus rate,
+             every AR against the burst rule, every byte offset of the first
+             and last beat across 1 KB and 4 KB boundaries, eight 64-beat LLR
+             bursts in flight at a latency of up to 150, an error inside a
+             64-beat burst and a cancel after a long burst issued
              within 552 cycles, and reset in mid-traffic with one request
              per client waiting through it
 regs         Reset values, read/write, strobes, W1C, the same-cycle meetings
@@ -767,8 +771,9 @@ formal-window:cover     as above                       cover, depth 12        A 
                                                                               aborted result is taken for a tag that a new
                                                                               job holds.
 formal-dma:bursts       shm_dma_rd, 4 clients,         k-induction, depth 4   At most read_bursts bursts between the AR
-                        read_bursts = 2                (smtbmc, Yices)        handshake and the last R beat. No burst crosses
-                                                                              a 4 KB boundary.
+                        read_bursts = 2                (smtbmc, Yices)        handshake and the last R beat. An LLR burst
+                                                                              stays inside 1 KB and every other burst inside
+                                                                              256 bytes, so no burst crosses 4 KB.
 formal-dma:delivery     as above                       k-induction, depth 3   The first burst issued for a client belongs to
                                                        (smtbmc, Bitwuzla)     its oldest waiting request, which no cancel of
                                                                               that cycle matches. Every response beat of a
@@ -776,8 +781,9 @@ formal-dma:delivery     as above                       k-induction, depth 3   Th
                                                                               request and bytes of that client's R beats
                                                                               only, and a request closes once.
 formal-dma:cover        as above                       cover, depth 10        Two bursts in flight, a burst that ends at a
-                                                                              4 KB boundary, and a request of client 0 or 1
-                                                                              closed after a cancel dropped a later one.
+                                                                              4 KB boundary, a 64-beat LLR burst, and a
+                                                                              request of client 0 or 1 closed after a cancel
+                                                                              dropped a later one.
 formal-move:prove       shm_search_dispatch, 2         k-induction, depth 4   No tag is in two places among the job register
                         engines, 3 LLR buffers, 32     (smtbmc, Bitwuzla)     and the four slots, in the dispatch's records or
                         tags, 4 store entries, with                           in the engines. A bound job stays in exactly one
@@ -818,7 +824,7 @@ formal-window:outcome   The live entries run from the head and carry their alloc
                         that was not dropped, done, hit and LLR error match what the harness saw, it was
                         answered or flushed but not both, and it is neither while launched.
 formal-dma:bursts       The DMA's outstanding count equals the bursts on the bus plus those in the AR skid
-                        buffer, and is at most read_bursts. Every burst in the skid buffer is in its page.
+                        buffer, and is at most read_bursts. Every burst in the skid buffer is in its block.
                         The slave's beat count of a client is zero while none of its bursts is on the bus
                         and within the length of its oldest burst otherwise.
 formal-dma:delivery     The bursts above, plus a record of every issued burst with its length and the
@@ -965,7 +971,7 @@ Window order     live_from_head and retire_of_live (shm_search_window)        se
 Window outcome   outcome_search_record, outcome_hit, outcome_llr_error,       search
                  outcome_flushed and outcome_answered (shm_fv_bind_search.sv
                  in shm_search_window)
-DMA bursts       outstanding_bound and ar_in_page (shm_dma_rd)                dma
+DMA bursts       outstanding_bound and ar_in_block (shm_dma_rd)               dma
 DMA delivery     r_of_a_client, issue_of_oldest, response_of_oldest and       dma
                  response_data (shm_fv_bind_dma.sv in shm_dma_rd),
                  push_has_room (shm_dma_rd_align)
@@ -1085,8 +1091,6 @@ m043   shm_search_pool     Reset of stop_tag_q[1] written   Miter, the tag of se
                                                             checked on shm_search in both builds
 m051   shm_regs_ring       slot_sent_q kept through reset   Miter, the sent flags compared only on busy
                                                             slots, all four rings
-m053   shm_dma_split       seg_m1 taken from beat_q[4:0]    eqy, the 4-bit seg_m1 depends only on the low
-                                                            4 bits of beat_q
 m071   shm_scl_ctrl        next_pair taken from             eqy, the 8-bit next_pair keeps only the low
                            pair_end[8:0]                    8 bits of pair_end
 ====== =================== ================================ ============================================

@@ -370,7 +370,80 @@ module tb_dma #(
     return rd_cancel[c] && ((tag ^ rd_cancel_tag[c]) & rd_cancel_mask[c]) == 8'h00;
   endfunction
 
+  // A forced cancel matches one tag exactly, as an abort of one job does.
+  bit                cancel_force    [RdClients];
+  logic        [7:0] cancel_force_tag[RdClients];
+
+  // ===========================================================================
+  // Read bursts
+  // ===========================================================================
+
+  // The bursts of a request, from the burst rule, are queued when its first
+  // burst issues and compared with AR in order, per client.
+  typedef struct {
+    logic [31:0] addr;
+    int unsigned len;
+  } burst_t;
+
+  burst_t      ar_expect    [RdClients][$];
+  int unsigned ar_lens      [RdClients][$];
+  int unsigned ar_checked;
+  int unsigned long_open;
+  int unsigned long_open_max;
+
+  function automatic void expect_bursts(input int unsigned c, input rd_item_t item);
+    logic [31:0] beat;
+    logic [31:0] last;
+    logic [31:0] stop;
+    logic [31:0] block;
+    block = (c == SHM_RD_LLR) ? 32'd1024 : 32'd256;
+    beat  = item.addr & ~32'hf;
+    last  = (item.addr + item.len - 1) & ~32'hf;
+    forever begin
+      stop = (beat | (block - 1)) & ~32'hf;
+      if (last < stop) stop = last;
+      ar_expect[c].push_back('{addr: beat, len: (stop - beat) / 16});
+      if (stop == last) break;
+      beat = stop + 16;
+    end
+  endfunction
+
+  task automatic check_ar();
+    int     unsigned c;
+    burst_t          want;
+    if (!(axi_req.ar_valid && axi_rsp.ar_ready)) return;
+    c = int'(axi_req.ar.id);
+    ar_lens[c].push_back(int'(axi_req.ar.len));
+    if (axi_req.ar.len == 8'd63) long_open++;
+    if (long_open > long_open_max) long_open_max = long_open;
+    if (ar_expect[c].size() == 0) begin
+      fail($sformatf("AR id %0d at %h with no burst expected", c, axi_req.ar.addr));
+      return;
+    end
+    want = ar_expect[c].pop_front();
+    ar_checked++;
+    if (axi_req.ar.addr != want.addr || int'(axi_req.ar.len) != want.len) begin
+      fail($sformatf("AR id %0d at %h len %0d, expected %h len %0d", c, axi_req.ar.addr,
+                     axi_req.ar.len, want.addr, want.len));
+    end
+  endtask
+
+  task automatic check_r_last();
+    int unsigned c;
+    if (!(axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last)) return;
+    c = int'(axi_rsp.r.id);
+    if (ar_lens[c].size() == 0) return;
+    if (ar_lens[c].pop_front() == 63) long_open--;
+  endtask
+
   always @(posedge clk) begin
+    if (!rst_ni) begin
+      long_open = 0;
+    end else begin
+      check_ar();
+      check_r_last();
+    end
+
     for (int c = 0; c < RdClients; c++) begin
       shm_dma_rd_req_t req;
 
@@ -380,6 +453,8 @@ module tb_dma #(
         end
         rd_open[c].delete();
         rd_beat[c] = 0;
+        ar_expect[c].delete();
+        ar_lens[c].delete();
       end else begin
         // the first burst of the oldest request not yet issued
         if (rd_issued[c]) begin
@@ -399,6 +474,7 @@ module tb_dma #(
               fail($sformatf("read %0d issue of tag %h in its cancel cycle", c, rd_issued_tag[c]));
             end
             rd_open[c][k].issued = 1'b1;
+            expect_bursts(c, rd_open[c][k]);
           end
         end
         if (rd_cancel[c]) begin
@@ -431,9 +507,10 @@ module tb_dma #(
       req.tag  = rd_cur[c].tag;
       rd_req_valid[c]   <= rd_shown[c];
       rd_req[c]         <= rd_shown[c] ? req : '0;
-      rd_cancel[c]      <= rst_ni && chance(cancel_pct);
-      rd_cancel_tag[c]  <= 8'($urandom);
-      rd_cancel_mask[c] <= cancel_masks[$urandom_range(cancel_masks.size()-1)];
+      rd_cancel[c]      <= rst_ni && (cancel_force[c] || chance(cancel_pct));
+      rd_cancel_tag[c]  <= cancel_force[c] ? cancel_force_tag[c] : 8'($urandom);
+      rd_cancel_mask[c] <= cancel_force[c] ? 8'hFF
+          : cancel_masks[$urandom_range(cancel_masks.size()-1)];
     end
 
     // ARVALID of the descriptor client rises in the cycle after its issue
@@ -583,6 +660,45 @@ module tb_dma #(
     add_write(1, 1'b0, 65535, 32'h1000 - 32'(wr_next[0][1][11:0]) + 3);
   endtask
 
+  // Every byte offset of the first and of the last beat, on the LLR client
+  // and on a client of 16-beat bursts, with the requests placed across 1 KB
+  // and 4 KB boundaries.
+  task automatic burst_shapes();
+    int unsigned clients[] = '{SHM_RD_LLR, SHM_RD_CAND};
+    logic [31:0] base;
+    logic [31:0] addr;
+    logic [31:0] last;
+    base = RD_CLEAN_BASE + 32'h20_0000;
+    foreach (clients[i]) begin
+      for (int unsigned first = 0; first < 16; first++) begin
+        for (int unsigned final_byte = 0; final_byte < 16; final_byte++) begin
+          base = base + 32'h2000;
+          if (chance(50)) addr = base + 32'h400 - 16 * $urandom_range(5, 0) + first;
+          else addr = base + 32'h1000 - 16 * $urandom_range(70, 1) + first;
+          last = (addr & ~32'hf) + 16 * $urandom_range(140, (final_byte < first) ? 1 : 0)
+              + final_byte;
+          add_read(clients[i], addr, last - addr + 1);
+        end
+      end
+    end
+  endtask
+
+  // the beat of a 1 KB block in the error window that alone answers with an error
+  function automatic logic [31:0] lone_error_block(output int unsigned bad_beat);
+    for (logic [31:0] block = RD_ERR_BASE; block < RD_ERR_BASE + RD_SPAN; block += 32'h400) begin
+      int unsigned bad;
+      bad = 0;
+      for (int unsigned k = 0; k < 64; k++) begin
+        if (rd_resp(block + 16 * k) != 2'b00) begin
+          bad++;
+          bad_beat = k;
+        end
+      end
+      if (bad == 1 && bad_beat >= 16 && bad_beat < 48) return block;
+    end
+    return '0;
+  endfunction
+
   task automatic settings(input int unsigned ready, input int unsigned valid,
                           input int unsigned latency, input int unsigned gap);
     ready_pct   = ready;
@@ -601,7 +717,11 @@ module tb_dma #(
       rd_done[c]   = 0;
       rd_beat[c]   = 0;
       rd_cancel[c] = 1'b0;
+      cancel_force[c] = 1'b0;
     end
+    ar_checked    = 0;
+    long_open     = 0;
+    long_open_max = 0;
     for (int c = 0; c < WrClients; c++) begin
       wr_shown[c]   = 1'b0;
       wr_done[c]    = 0;
@@ -640,6 +760,78 @@ module tb_dma #(
       elapsed = cycle - start - 20;
       $display("512 read beats and 256 write beats in %0d cycles", elapsed);
       if (elapsed > 512 + 40) fail($sformatf("long transfers took %0d cycles", elapsed));
+    end
+
+    phase = "burst shapes";
+    settings(90, 90, 20, 100);
+    burst_shapes();
+    drain();
+
+    // Eight 64-beat LLR bursts are in flight at a read latency of up to 150.
+    phase = "long bursts";
+    settings(100, 100, 150, 100);
+    begin
+      longint start;
+      longint elapsed;
+      start = cycle;
+      long_open_max = 0;
+      for (int n = 0; n < 4; n++) add_read(SHM_RD_LLR, RD_CLEAN_BASE + 32'h50_0000 + 32'h4000 * n, 8192);
+      drain();
+      elapsed = cycle - start - 20;
+      $display("2048 LLR read beats at a latency of up to 150 in %0d cycles", elapsed);
+      if (long_open_max != CFG.read_bursts) begin
+        fail($sformatf("at most %0d long bursts were open, never %0d", long_open_max,
+                       CFG.read_bursts));
+      end
+    end
+
+    // The request fails from its bad beat on, and the rest of the burst and
+    // the later bursts are still read and delivered.
+    phase = "error in a long burst";
+    settings(80, 80, 60, 100);
+    begin
+      logic        [31:0] block;
+      int unsigned        bad_beat;
+      int unsigned        err_before;
+      block = lone_error_block(bad_beat);
+      if (block == '0) begin
+        fail("no 1 KB block with one error beat in the window");
+      end else begin
+        err_before = rd_err_beats;
+        add_read(SHM_RD_LLR, block + 32'd5, 2 * 1024 - 20);
+        drain();
+        if (rd_err_beats - err_before != 128 - bad_beat) begin
+          fail($sformatf("%0d error beats after beat %0d of the block, not %0d",
+                         rd_err_beats - err_before, bad_beat, 128 - bad_beat));
+        end
+      end
+    end
+
+    // A cancel of a job whose first 64-beat burst has issued leaves that
+    // request whole and drops the job's request that waits behind it.
+    phase = "cancel after a long burst";
+    settings(100, 100, 150, 100);
+    begin
+      int unsigned done_before;
+      int unsigned dropped_before;
+      done_before    = rd_done[SHM_RD_LLR];
+      dropped_before = cancel_taken + cancel_queued;
+      add_read(SHM_RD_LLR, RD_CLEAN_BASE + 32'h60_0007, 4096);
+      rd_gen[SHM_RD_LLR][$].tag = 8'h5A;
+      add_read(SHM_RD_LLR, RD_CLEAN_BASE + 32'h61_0000, 2048);
+      rd_gen[SHM_RD_LLR][$].tag = 8'h5A;
+      while (!(rd_issued[SHM_RD_LLR] && rd_issued_tag[SHM_RD_LLR] == 8'h5A)) @(posedge clk);
+      @(negedge clk);
+      cancel_force_tag[SHM_RD_LLR] = 8'h5A;
+      cancel_force[SHM_RD_LLR]     = 1'b1;
+      repeat (3) @(posedge clk);
+      @(negedge clk);
+      cancel_force[SHM_RD_LLR] = 1'b0;
+      drain();
+      if (rd_done[SHM_RD_LLR] - done_before != 1 || cancel_taken + cancel_queued - dropped_before != 1) begin
+        fail($sformatf("%0d requests completed and %0d dropped, not 1 and 1",
+                       rd_done[SHM_RD_LLR] - done_before, cancel_taken + cancel_queued - dropped_before));
+      end
     end
 
     // the memory takes an AW only when W data waits for it
@@ -716,6 +908,8 @@ module tb_dma #(
              wr_err_rsps, w_early, cycle);
     $display("cancelled %0d requests on the port and %0d inside, %0d descriptor issues",
              cancel_taken, cancel_queued, direct_issues);
+    $display("%0d AR bursts checked against the burst rule", ar_checked);
+    if (ar_checked == 0) fail("no AR burst was checked");
     if (errors + mem_errors != 0) begin
       $display("FAIL %0d testbench and %0d memory model errors", errors, mem_errors);
       $fatal(1, "tb_dma failed");

@@ -78,8 +78,18 @@ module tb_dma_axi_mem
   // Address checks
   // ===========================================================================
 
+  // LLR reads run to 64 beats inside 1 KB, every other burst to 16 beats
+  // inside 256 bytes
   task automatic check_ax(input string name, input shm_axi_ax_t ax);
-    if (ax.len > 8'd15) fail($sformatf("%s len %0d over 16 beats", name, ax.len));
+    int unsigned block;
+    block = (name == "AR" && ax.id == SHM_AXI_ID_W'(SHM_RD_LLR)) ? 1024 : 256;
+    if ((32'(ax.len) + 1) * 16 > block) begin
+      fail($sformatf("%s id %0d len %0d over %0d beats", name, ax.id, ax.len, block / 16));
+    end
+    if (32'(ax.addr) % block + (32'(ax.len) + 1) * 16 > block) begin
+      fail($sformatf("%s id %0d %h len %0d crosses a %0d-byte boundary", name, ax.id, ax.addr,
+                     ax.len, block));
+    end
     if (ax.size != 3'd4) fail($sformatf("%s size %0d", name, ax.size));
     if (ax.burst != SHM_AXI_INCR) fail($sformatf("%s burst type %0d", name, ax.burst));
     if (ax.addr[3:0] != 4'h0) fail($sformatf("%s address %h not beat aligned", name, ax.addr));

@@ -18,6 +18,8 @@ namespace {
 
 constexpr uint32_t kPageBytes = 4096;
 constexpr uint32_t kBeatBytes = 16;
+constexpr uint32_t kBlockBytes = 256;
+constexpr uint32_t kLlrBlockBytes = 1024;
 constexpr int      kMaxOutstanding = 8;
 
 std::string hex(uint64_t value) {
@@ -262,10 +264,18 @@ void AxiMem::check_stable(Held& held, bool valid, bool ready, const uint64_t* ke
   std::memcpy(held.key, key, sizeof(uint64_t) * n);
 }
 
-void AxiMem::check_ax(uint64_t cycle, const char* channel, uint32_t addr, int len, int size,
+void AxiMem::check_ax(uint64_t cycle, const char* channel, int id, uint32_t addr, int len, int size,
                       int burst, int lock, int cache, int prot, int qos) {
   const std::string name(channel);
-  if (len > 15) violation(cycle, name + " burst of " + std::to_string(len + 1) + " beats");
+  // LLR reads (AR ID 2) run to 64 beats inside 1 KB, every other burst to 16 inside 256 bytes
+  const bool     llr   = name == "AR" && id == 2;
+  const uint32_t block = llr ? kLlrBlockBytes : kBlockBytes;
+  if (kBeatBytes * static_cast<uint32_t>(len + 1) > block)
+    violation(cycle, name + " ID " + std::to_string(id) + " burst of " + std::to_string(len + 1) +
+                         " beats");
+  if ((addr % block) / kBeatBytes + static_cast<uint32_t>(len) >= block / kBeatBytes)
+    violation(cycle, name + " ID " + std::to_string(id) + " burst at " + hex(addr) + " crosses a " +
+                         std::to_string(block) + "-byte boundary");
   if (size != 4) violation(cycle, name + " size " + std::to_string(size));
   if (burst != 1) violation(cycle, name + " burst type " + std::to_string(burst));
   if (lock != 0 || cache != 3 || prot != 0 || qos != 0)
@@ -380,8 +390,8 @@ void AxiMem::sample(Vshm_tb_top* top, uint64_t cycle, bool in_reset) {
                                  (uint64_t(top->aw_qos) << 28)};
     check_stable(aw_held_, top->aw_valid, aw_ready_, key, 3, cycle, "AW");
     if (top->aw_valid && aw_ready_) {
-      check_ax(cycle, "AW", top->aw_addr, top->aw_len, top->aw_size, top->aw_burst, top->aw_lock,
-               top->aw_cache, top->aw_prot, top->aw_qos);
+      check_ax(cycle, "AW", top->aw_id, top->aw_addr, top->aw_len, top->aw_size, top->aw_burst,
+               top->aw_lock, top->aw_cache, top->aw_prot, top->aw_qos);
       writes.push_back({static_cast<uint8_t>(top->aw_id), top->aw_addr, top->aw_len + 1, cycle, 0,
                         0, {}});
       aw_q_.push_back({static_cast<uint8_t>(top->aw_id), top->aw_addr, top->aw_len, 0, 0,
@@ -442,8 +452,8 @@ void AxiMem::sample(Vshm_tb_top* top, uint64_t cycle, bool in_reset) {
     if (top->ar_valid && !ar_held_.valid) ar_raised_ = cycle;
     check_stable(ar_held_, top->ar_valid, ar_ready_, key, 3, cycle, "AR");
     if (top->ar_valid && ar_ready_) {
-      check_ax(cycle, "AR", top->ar_addr, top->ar_len, top->ar_size, top->ar_burst, top->ar_lock,
-               top->ar_cache, top->ar_prot, top->ar_qos);
+      check_ax(cycle, "AR", top->ar_id, top->ar_addr, top->ar_len, top->ar_size, top->ar_burst,
+               top->ar_lock, top->ar_cache, top->ar_prot, top->ar_qos);
       const uint64_t ready = cycle + rng_.range(cfg.read_latency_min, cfg.read_latency_max);
       read_q_[top->ar_id & 15].push_back(
           {static_cast<uint8_t>(top->ar_id), top->ar_addr, top->ar_len, 0, ready, reads.size()});

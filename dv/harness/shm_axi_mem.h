@@ -180,7 +180,7 @@ class AxiMem {
   void    violation(uint64_t cycle, const std::string& what);
   void    check_stable(Held& held, bool valid, bool ready, const uint64_t* key, int n,
                        uint64_t cycle, const char* channel);
-  void    check_ax(uint64_t cycle, const char* channel, uint32_t addr, int len, int size,
+  void    check_ax(uint64_t cycle, const char* channel, int id, uint32_t addr, int len, int size,
                    int burst, int lock, int cache, int prot, int qos);
   void    match_write_beats(uint64_t cycle);
   void    snoop_lite(Vshm_tb_top* top);

@@ -157,9 +157,9 @@ the W beats of one burst are never interleaved with those of another. Reads and
 writes are not ordered against each other, even to the same address.
 
 An SLVERR or DECERR response on any beat of a read or write fails the request it
-belongs to. A failed request is still completed on the bus. The remaining beats
-of the failing burst and the remaining bursts of a failed read are issued and
-taken, and their data is discarded, and every beat of a failed write is sent.
+belongs to. A failed request is still completed on the bus. The remaining bursts
+of a failed read are issued, every beat of its bursts is taken and the data from
+the failing beat on is discarded, and every beat of a failed write is sent.
 Section 5.5 gives the effect on the job.
 
 The longer LLR bursts meet other events with the outcomes listed in the table

@@ -44,6 +44,7 @@ module shm_fv_dma
   localparam int unsigned MaxBursts = CFG.read_bursts;
   localparam int unsigned CountW = $clog2(MaxBursts + 1);
   localparam int unsigned TagW = SHM_DMA_TAG_W;
+  localparam int unsigned LenW = 6;
 
   // requests that wait for their first burst, and issued requests not yet
   // closed, per client
@@ -100,9 +101,9 @@ module shm_fv_dma
 
   always_ff @(posedge clk) first_q <= 1'b0;
 
-  logic [Clients-1:0][MaxBursts-1:0][3:0] len_q;
+  logic [Clients-1:0][MaxBursts-1:0][LenW-1:0] len_q;
   logic [Clients-1:0][   CountW-1:0]      queued_q;
-  logic [Clients-1:0][          3:0]      beat_q;
+  logic [Clients-1:0][LenW-1:0]           beat_q;
   logic [   CountW-1:0]                   inflight_q;
   logic                                   ar_take;
   logic                                   r_take;
@@ -124,13 +125,13 @@ module shm_fv_dma
       inflight_q <= '0;
     end else begin
       if (r_take) begin
-        beat_q[r_id_i] <= r.last ? '0 : beat_q[r_id_i] + 4'd1;
+        beat_q[r_id_i] <= r.last ? '0 : beat_q[r_id_i] + 1'b1;
         if (r.last) begin
           for (int b = 0; b < MaxBursts - 1; b++) len_q[r_id_i][b] <= len_q[r_id_i][b+1];
         end
       end
       if (ar_take) begin
-        len_q[ar_id][queued_q[ar_id]-CountW'(r_take && r.last && r_id_i == ar_id)] <= ar.len[3:0];
+        len_q[ar_id][queued_q[ar_id]-CountW'(r_take && r.last && r_id_i == ar_id)] <= ar.len[LenW-1:0];
       end
       for (int c = 0; c < Clients; c++) begin
         queued_q[c] <= queued_q[c] + CountW'(ar_take && ar_id == 2'(c))
@@ -224,14 +225,23 @@ module shm_fv_dma
   // Properties
   // ===========================================================================
 
+  function automatic logic in_block(shm_axi_ax_t ax);
+    if (ax.id == SHM_AXI_ID_W'(SHM_RD_LLR)) begin
+      return ax.len[7:6] == '0 && {1'b0, ax.addr[9:4]} + 7'(ax.len[5:0]) < 7'd64;
+    end
+    return ax.len[7:4] == '0 && {1'b0, ax.addr[7:4]} + 5'(ax.len[3:0]) < 5'd16
+        && ax.id < SHM_AXI_ID_W'(Clients);
+  endfunction
+
   always_comb begin
     if (rst_ni && !first_q && !DELIVERY) begin
       // at most CFG.read_bursts bursts between the address and the last beat
       bursts_in_flight : assert (inflight_q <= CountW'(MaxBursts));
 
+      // LLR bursts stay inside 1 KB and the others inside 256 bytes, so
       // no burst crosses a 4 KB boundary
       if (ar_valid) begin
-        burst_in_page : assert (ar.len[7:4] == '0 && {1'b0, ar.addr[11:4]} + 9'(ar.len[3:0]) < 9'd256);
+        burst_in_block : assert (in_block(ar));
       end
     end
   end
@@ -275,7 +285,8 @@ module shm_fv_dma
   always_comb begin
     if (rst_ni && !first_q) begin
       cover (inflight_q == CountW'(MaxBursts));
-      cover (ar_valid && {1'b0, ar.addr[11:4]} + 9'(ar.len[3:0]) == 9'd255);
+      cover (ar_valid && {1'b0, ar.addr[11:4]} + 9'(ar.len) == 9'd255);
+      cover (ar_valid && ar.id == SHM_AXI_ID_W'(SHM_RD_LLR) && ar.len == 8'd63);
       cover (rsp_valid[0] && rsp[0].last && dropped_q[0] && open_n_q[0] == OpenW'(1));
       cover (rsp_valid[1] && rsp[1].last && dropped_q[1] && open_n_q[1] == OpenW'(1));
     end
@@ -289,7 +300,7 @@ module shm_fv_dma
   // with the issue number of its request and its length.
   logic [Clients-1:0][   CountW-1:0]      burst_count_q;
   logic [Clients-1:0][MaxBursts-1:0][2:0] burst_req_q;
-  logic [Clients-1:0][MaxBursts-1:0][3:0] burst_len_q;
+  logic [Clients-1:0][MaxBursts-1:0][LenW-1:0] burst_len_q;
   logic                                   issue;
   logic [          1:0]                   issue_client;
   logic                                   retire;
@@ -338,10 +349,6 @@ module shm_fv_dma
   assign skid_hold       = u_rd.u_ar_skid.skid_data_q;
   assign skid_count      = CountW'(skid_out_valid) + CountW'(skid_hold_valid);
 
-  function automatic logic in_page(shm_axi_ax_t ax);
-    return ax.len[7:4] == '0 && {1'b0, ax.addr[11:4]} + 9'(ax.len[3:0]) < 9'd256
-        && ax.id < SHM_AXI_ID_W'(Clients);
-  endfunction
 
   // the bursts counted by the DMA are in the skid buffer or on the bus
   always_comb begin
@@ -353,11 +360,16 @@ module shm_fv_dma
       assert ((CountW + 1)'(u_rd.outstanding_q) == (CountW + 1)'(inflight_q) + (CountW + 1)'(skid_count));
       assert ((CountW + 2)'(inflight_q) == queued_sum);
       assert (!skid_hold_valid || skid_out_valid);
-      if (skid_out_valid) assert (in_page(skid_out));
-      if (skid_hold_valid) assert (in_page(skid_hold));
+      if (skid_out_valid) assert (in_block(skid_out));
+      if (skid_hold_valid) assert (in_block(skid_hold));
       for (int c = 0; c < Clients; c++) begin
         if (queued_q[c] == '0) assert (beat_q[c] == '0);
         else assert (beat_q[c] <= len_q[c][0]);
+        if (c != SHM_RD_LLR) begin
+          for (int b = 0; b < MaxBursts; b++) begin
+            if (CountW'(b) < queued_q[c]) assert (len_q[c][b][LenW-1:4] == '0);
+          end
+        end
       end
     end
   end
@@ -464,11 +476,11 @@ module shm_fv_dma
           if (CountW'(b) < queued_q[c]) assert (burst_len_q[c][b] == len_q[c][b]);
         end
         if (skid_out_valid && skid_out.id == SHM_AXI_ID_W'(c)) begin
-          assert (burst_len_q[c][queued_q[c]] == skid_out.len[3:0]);
+          assert (burst_len_q[c][queued_q[c]] == skid_out.len[LenW-1:0]);
         end
         if (skid_hold_valid && skid_hold.id == SHM_AXI_ID_W'(c)) begin
           assert (burst_len_q[c][queued_q[c]+CountW'(skid_out_valid && skid_out.id == SHM_AXI_ID_W'(c))]
-              == skid_hold.len[3:0]);
+              == skid_hold.len[LenW-1:0]);
         end
 
         // a request with one AXI beat more than data beats has two at least

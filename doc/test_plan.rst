@@ -826,7 +826,8 @@ formal-window:outcome   The live entries run from the head and carry their alloc
 formal-dma:bursts       The DMA's outstanding count equals the bursts on the bus plus those in the AR skid
                         buffer, and is at most read_bursts. Every burst in the skid buffer is in its block.
                         The slave's beat count of a client is zero while none of its bursts is on the bus
-                        and within the length of its oldest burst otherwise.
+                        and within the length of its oldest burst otherwise. A burst of a client other
+                        than the LLR client is at most 16 beats long while it is on the bus.
 formal-dma:delivery     The bursts above, plus a record of every issued burst with its length and the
                         issue number of its request, which matches the bus and the skid buffer in order.
                         The round-robin pointer is one-hot and a held grant points at a requester. The

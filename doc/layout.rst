@@ -134,7 +134,7 @@ Layout      Synthesis Cells    Area (um2) Utilization  DRC   Unrouted   Equivale
             cells
 =========== ========= ======== ========== ============ ===== ========== =============
 regs        17,968    22,911   2,961      45.6%        0     0          proved
-dma         20,091    29,525   3,632      50.4%        0     0          proved (1)
+dma         20,008    27,973   3,510      48.7%        0     0          proved (1)
 cons        22,808    25,680   3,041      42.8%        0     0          proved
 store       2,216     5,570    1,653      23.1%        0     0          proved
 rrec        119,577   136,883  18,664     42.9%        0     0          proved
@@ -154,7 +154,7 @@ picoseconds.
 Layout      WC setup         WC hold        BC setup         BC hold
 =========== ================ ============== ================ ==============
 regs        695.5 / 0.0      42.3 / 0.0     1,358.8 / 0.0    15.4 / 0.0
-dma         762.8 / 0.0      52.7 / 0.0     1,120.0 / 0.0    11.3 / 0.0
+dma         775.7 / 0.0      54.9 / 0.0     1,127.5 / 0.0    13.1 / 0.0
 cons        1,021.8 / 0.0    46.4 / 0.0     1,372.9 / 0.0    10.6 / 0.0
 store       901.7 / 0.0      48.0 / 0.0     1,190.7 / 0.0    15.3 / 0.0
 rrec        691.6 / 0.0      56.8 / 0.0     1,091.0 / 0.0    14.8 / 0.0
@@ -170,13 +170,16 @@ The area and utilization of scl include its 24 macros (2,451 um2). No
 layout had an antenna violation or an open. The regs, cons, store, search and
 enc rows are those of this revision, laid out by ``make pnr`` (targets
 ``pnr-regs``, ``pnr-cons``, ``pnr-store``, ``pnr-search`` and ``pnr-enc``, two
-cores, ``PNR_CORES=2``), because their RTL changed. The enc layout gave the
+cores, ``PNR_CORES=2``), because their RTL changed. The dma row is that of this
+revision with its 64-beat LLR read bursts (``pnr-dma``, three cores,
+``PNR_CORES=3``). Its placement and routing took about 5 minutes and its
+equivalence about 7 on a machine shared with other runs. The enc layout gave the
 same figures as before, because only the type of its construction rows
 changed. The store's core is sized at 20% utilization (``syn/config.mk``), so
 that its four register files fit two to a column. The scl row is that of the
-revision before the store, with fast decoding, and the dma and rrec rows were
-laid out on the RTL of release 1.0. The RTL of these three units did not change
-since, and they were not laid out again. The engine layout of release 1.0 gave
+revision before the store, with fast decoding, and the rrec row was laid out
+on the RTL of release 1.0. The RTL of these two units did not change since, and
+they were not laid out again. The engine layout of release 1.0 gave
 132 power-grid warnings, each a missing VDD via from M4 to M5 on the M5 stripe
 at the right core edge beside the right column of register files. The engine
 layout of this revision gave none of these, and one warning that the macro

@@ -297,6 +297,16 @@ int llr_reads_since(const Bench& bench, size_t from, uint32_t lo, uint32_t hi) {
   return count;
 }
 
+// LLR beats asked for on ID 2 in [lo, hi) from read `from` on
+int llr_beats_since(const Bench& bench, size_t from, uint32_t lo, uint32_t hi) {
+  int count = 0;
+  for (size_t i = from; i < bench.mem.reads.size(); i++) {
+    const ReadLog& read = bench.mem.reads[i];
+    if (read.id == 2 && read.addr >= lo && read.addr < hi) count += read.beats;
+  }
+  return count;
+}
+
 }  // namespace
 
 // =============================================================================
@@ -582,6 +592,14 @@ SHM_TEST(pbch_kill_beside_hit, 100000) {
 // Abort of the search ring while other rings complete
 // =============================================================================
 
+// candidates whose LLRs have all returned, found by the burst that holds the
+// last LLR, since the bursts of one read return in order
+int candidates_returned(const Bench& bench, const std::vector<uint32_t>& starts, uint32_t e) {
+  int count = 0;
+  for (uint32_t start : starts) count += bench.mem.find_read(2, start + e - 1, 1, 0).returned;
+  return count;
+}
+
 SHM_TEST(abort_search, 400000) {
   Rng rng(bench.seed + 6000);
   bench.reset();
@@ -605,7 +623,8 @@ SHM_TEST(abort_search, 400000) {
 
     // every engine decoding a candidate of the set, more candidates queued
     const int wanted = bench.engines + 1;
-    bench.wait_until([&] { return candidates_read(bench, 0, first) >= wanted; }, 200000, "candidate LLR reads");
+    bench.wait_until([&] { return candidates_returned(bench, first, 864) >= wanted; }, 200000,
+                     "candidate LLR reads");
     uint32_t busy[2] = {};
     for (int e = 0; e < bench.engines; e++) busy[e] = bench.rd(reg::eng(e, reg::kEngBusy));
     bench.step(20 + static_cast<int>(rng.below(300)));
@@ -899,7 +918,7 @@ SHM_TEST(abort_hold_other_ring, 1500000) {
   bench.wait_until(
       [&] {
         return bench.mem.find_read(0, held_slot, shm::kDescBytes, posts.cycle[{1, held_index}]).issued &&
-               llr_reads_since(bench, reads_from, pbch_lo, pbch_hi) >= 8;
+               llr_beats_since(bench, reads_from, pbch_lo, pbch_hi) >= 128;
       },
       100000, "PBCH LLR reads and the held descriptor read");
   bench.step(300);

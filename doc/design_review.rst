@@ -544,6 +544,37 @@ be wrong or a target missed, and Minor otherwise.
      - Finding 43 now names the store's key of A, A', K, E, N, mode and CRC
        kind.
      - ``store`` testbench (A 11 and A 8 at E 108), ``search`` testbench
+   * - 53
+     - 64-beat LLR bursts do not lift the feed at a read latency of 150
+       cycles. The busy mix reads 8 to 28 beats a job, so its bursts stay
+       short, and each read needs an LLR buffer that it holds for about 200
+       cycles from the read to the slot fill. With five of the seven buffers
+       free for reads this gives one job every 40 cycles, where noise-only
+       runs ask for one every 17 to 47.
+     - Major
+     - The bursts are kept, because they shorten every read longer than
+       16 beats and the search mix reads up to 109 beats a job. Section 2.2
+       no longer says that they cover the latency, and the miss at 150 cycles
+       stays in the known issues with the model's figures for the bursts.
+     - ``perf_busy_fast_lat150``, ``perf_busy_real_lat150``,
+       ``make feed-model``
+   * - 54
+     - Section 2.2 said that eight 64-beat bursts cover a read latency of 150
+       cycles and pointed to a 2 KB figure that section 5.6 did not give.
+     - Minor
+     - Section 2.2 gives what the bursts hold, and section 5.6 the model's
+       figures for both burst rules.
+     - ``make feed-model``
+   * - 55
+     - With one E 8,192 LLR read holding all eight read slots, the descriptor,
+       candidate-table and payload reads wait for the slots to free one at a
+       time, up to about 150 + 4 x 64 cycles, and section 2.2 did not say in
+       which order they are then issued.
+     - Minor
+     - Section 2.2: each freed slot takes one waiting burst, and the order
+       among clients is free.
+     - ``dma`` testbench (eight 64-beat bursts in flight with other clients
+       waiting), ``ring_priority``
 
 3. Specification check
 ======================

@@ -126,10 +126,11 @@ Every other read, every write       256 bytes  16 beats
 =================================== ========== ==============
 
 The LLR reads take the longer bursts because they alone are bound by the read
-latency. Eight 64-beat bursts in flight hold 8 KB, which covers a read latency of
-150 cycles, where eight 16-beat bursts hold 2 KB (section 5.6). The boundary is a
-constant of each client's splitter, so the other clients keep their 16-beat
-bursts at no cost, and their traffic is that of release 1.1.
+latency. Eight 64-beat bursts in flight can hold 8 KB, where eight 16-beat bursts
+hold 2 KB. The reads of a job still wait for a free LLR buffer, and at a read
+latency of 150 cycles the buffers, not the bursts, bound the LLR feed (section
+5.6). The boundary is a constant of each client's splitter, so the other clients
+keep their 16-beat bursts at no cost, and their traffic is that of release 1.1.
 
 Each client has its own ID, so responses of one client return in order. Responses
 of different IDs may return in any order. The IDs are listed in the table below.
@@ -174,8 +175,10 @@ LLR burst                                       later bursts of the read are tak
 Ring abort after a 64-beat LLR burst of a job   The read is completed with all of its bursts, as
 of the ring was issued                          is every request formed before the abort, and the
                                                 abort waits for its last R beat (section 5.7)
-Eight LLR bursts outstanding                    A read of another client waits until one of them
-                                                has returned its last beat
+Eight LLR bursts outstanding                    A read of another client waits for a free read
+                                                slot. Each burst that returns its last beat frees
+                                                one slot for one waiting burst, and the order
+                                                among waiting clients is free
 Reset                                           As for every burst (section 2.4). A burst cut off
                                                 is never resumed or completed
 =============================================== ==================================================
@@ -999,7 +1002,8 @@ to 5.7% of the window.
 The model then added the features below to release 1.1, each alone and in
 combinations, for a rework of the feed. The rework aims at 92% busy on both
 mixes in every order, which the model must show as 94% to allow for its error
-on the high side. None of these features is built.
+on the high side. Of these features, B64 is built (section 2.2), and the others
+are not.
 
 ====== ===========================================================================
 Name   Feature in the model

@@ -767,7 +767,8 @@ module tb_dma #(
     burst_shapes();
     drain();
 
-    // Eight 64-beat LLR bursts are in flight at a read latency of up to 150.
+    // Eight 64-beat LLR bursts are in flight at a read latency of up to 150,
+    // and the other read clients wait for slots behind them.
     phase = "long bursts";
     settings(100, 100, 150, 100);
     begin
@@ -776,6 +777,9 @@ module tb_dma #(
       start = cycle;
       long_open_max = 0;
       for (int n = 0; n < 4; n++) add_read(SHM_RD_LLR, RD_CLEAN_BASE + 32'h50_0000 + 32'h4000 * n, 8192);
+      add_read(SHM_RD_DESC, RD_CLEAN_BASE + 32'h58_0000, 64);
+      add_read(SHM_RD_CAND, RD_CLEAN_BASE + 32'h58_1000, 1024);
+      add_read(SHM_RD_PAYLOAD, RD_CLEAN_BASE + 32'h58_2003, 300);
       drain();
       elapsed = cycle - start - 20;
       $display("2048 LLR read beats at a latency of up to 150 in %0d cycles", elapsed);

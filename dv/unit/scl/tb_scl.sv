@@ -256,6 +256,17 @@ module tb_scl;
   int      ee_over_sorts;
   int      ee_stop_checked;
 
+  // +stop_at_fail ends the run at the first error. The counters are read
+  // from the first edge on, after the sequence has cleared them.
+  initial begin
+    if ($test$plusargs("stop_at_fail")) begin
+      @(posedge clk);
+      wait (errors != 0 || trace_errors != 0 || node_count_errors != 0);
+      $display("FAIL stopped at the first error, %0d of %0d jobs done", jobs_done, jobs_sent);
+      $fatal(1, "FAIL tb_scl");
+    end
+  end
+
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle - last_progress > longint'(JOB_TIMEOUT)) begin

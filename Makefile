@@ -231,8 +231,9 @@ synth-b%: FORCE
 # Mutants
 # =============================================================================
 
+# MUTANT_JOBS runs at a time, or one for each core
 mutants:
-	BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) bash dv/mutants/run.sh -j $(or $(MUTANT_JOBS),1)
+	BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) bash dv/mutants/run.sh $(if $(MUTANT_JOBS),-j $(MUTANT_JOBS))
 
 # =============================================================================
 # Housekeeping

@@ -19,8 +19,8 @@ set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
-jobs=${MUTANT_JOBS:-1}
-build_jobs=${MUTANT_BUILD_JOBS:-2}
+cores=$(nproc 2> /dev/null || echo 1)
+jobs=${MUTANT_JOBS:-$cores}
 run_timeout=${MUTANT_TIMEOUT:-600}
 build_timeout=${MUTANT_BUILD_TIMEOUT:-1800}
 output_split=3000
@@ -45,6 +45,33 @@ fi
 cd "$root"
 mkdir -p "${BUILD_DIR:-build}/mutants"
 out=$(cd "${BUILD_DIR:-build}/mutants" && pwd)
+
+# =============================================================================
+# Build settings
+# =============================================================================
+
+# Every run but a base build compiles a few files and simulates on one core,
+# so it takes one slot of the pool. A base build compiles every file of its
+# testbench and takes up to half the slots.
+base_jobs=${MUTANT_BUILD_JOBS:-$((jobs / 2 > 0 ? jobs / 2 : 1))}
+export MUTANT_PROOF_JOBS=${MUTANT_PROOF_JOBS:-1}
+
+# the optimization of the unit tests' builds
+make_options=(OPT_FAST=-O1 OPT_SLOW=-O0)
+
+# The compiler cache serves the run-time library, which every testbench
+# compiles alike, and any file that a earlier run compiled. It lives in the
+# build folder, so that it needs no home folder, and paths below the output
+# folder are hashed relative to it, so that copies in other folders match.
+if command -v ccache > /dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$(cd "${BUILD_DIR:-build}" && pwd)/ccache}
+  export CCACHE_BASEDIR=$out
+  export CCACHE_NOHASHDIR=true
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  make_options+=(OBJCACHE=ccache)
+else
+  echo "mutants: ccache not found, every build compiles without a cache"
+fi
 
 # keep the output folder out of the copies when it lies inside the tree
 excludes=(--exclude /build --exclude /.git)
@@ -117,39 +144,52 @@ done <<< "$rows")
 # whose text differs from it, because make goes by file times and the copy
 # keeps them. Unchanged objects are those of the identical source text. The
 # C++ is split into small files, so that a fault touches one or two of them
-# instead of a file of a megabyte that takes minutes to compile.
+# instead of a file of a megabyte that takes minutes to compile. The wall and
+# CPU seconds of each step go to FOLDER/steps.
 build_test() {
-  local tree=$1 folder=$2 test=$3 base=$4
+  local tree=$1 folder=$2 test=$3 base=$4 build_jobs=$5
   local unit=${test%-b*}
   local build=${test##*-b}
   local file
+  local TIMEFORMAT
 
-  (cd "$tree" && verilator --cc --exe --main --timing --assert -Wno-fatal \
+  TIMEFORMAT="verilate %R %U %S"
+  { time { (cd "$tree" && verilator --cc --exe --main --timing --assert -Wno-fatal \
     --x-initial unique --x-assign unique --output-split "$output_split" \
-    -f "dv/unit/$unit/tb.f" --top "tb_$unit" -GBUILD="$build" --Mdir "$folder/gen") || return 1
+    -f "dv/unit/$unit/tb.f" --top "tb_$unit" -GBUILD="$build" --Mdir "$folder/gen") 2>&3; }; } \
+    3>&2 2>> "$folder/steps" || return 1
 
-  if [[ -n $base && -x $base/obj/Vtb_$unit ]]; then
-    cp -a "$base/obj" "$folder/obj" || return 1
-    rm -f "$folder/obj/Vtb_$unit"
-    for file in "$folder"/gen/*; do
-      cmp -s "$file" "$folder/obj/${file##*/}" || cp "$file" "$folder/obj/" || return 1
-    done
-    rm -rf "$folder/gen"
-  else
-    mv "$folder/gen" "$folder/obj" || return 1
-  fi
-  make -C "$folder/obj" -f "Vtb_$unit.mk" -j "$build_jobs" "Vtb_$unit"
+  TIMEFORMAT="copy %R %U %S"
+  { time {
+    if [[ -n $base && -x $base/obj/Vtb_$unit ]]; then
+      cp -a "$base/obj" "$folder/obj" || return 1
+      rm -f "$folder/obj/Vtb_$unit"
+      for file in "$folder"/gen/*; do
+        cmp -s "$file" "$folder/obj/${file##*/}" || cp "$file" "$folder/obj/" || return 1
+      done
+      rm -rf "$folder/gen"
+    else
+      mv "$folder/gen" "$folder/obj" || return 1
+    fi
+  } 2>&3; } 3>&2 2>> "$folder/steps" || return 1
+
+  # VM_USER_DIR is given here because Verilator writes it relative to the
+  # output folder, which is wrong when the tree is not above that folder.
+  TIMEFORMAT="compile %R %U %S"
+  { time make -C "$folder/obj" -f "Vtb_$unit.mk" -j "$build_jobs" "${make_options[@]}" \
+    VM_USER_DIR="$tree" "Vtb_$unit" 2>&3; } 3>&2 2>> "$folder/steps"
 }
 
 # Builds and runs TEST on a fresh copy of the snapshot, with the fault applied
 # unless FILE is -. Leaves outcome, seconds and detail in $out/NAME/, next
 # to the tree, the build folder and the logs.
 run_one() {
-  local name=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local name=$1 file=$2 line=$3 old=$4 new=$5 test=$6 build_jobs=$7
   local folder=$out/$name
   local tree=$folder/tree
   local outcome detail= status check base=
   local started=$SECONDS
+  local TIMEFORMAT
   local unit=${test%-b*}
 
   rm -rf "$folder"
@@ -178,8 +218,9 @@ PYTHON
     outcome=unknown-test
     detail="no testbench for $test"
   else
-    timeout "$build_timeout" bash -c "$(declare -f build_test); build_jobs=$build_jobs; output_split=$output_split; \
-      build_test '$tree' '$folder' '$test' '$base'" > "$folder/build.log" 2>&1 < /dev/null
+    timeout "$build_timeout" bash -c "$(declare -f build_test); $(declare -p make_options); \
+      output_split=$output_split; build_test '$tree' '$folder' '$test' '$base' $build_jobs" \
+      > "$folder/build.log" 2>&1 < /dev/null
     status=$?
 
     if ((status == 124)); then
@@ -189,8 +230,11 @@ PYTHON
       outcome=build-error
       detail=$(grep -m 1 -E '%Error|error:' "$folder/build.log" | cut -c 1-100)
     else
-      (cd "$tree" && timeout "$run_timeout" "$folder/obj/Vtb_$unit" \
-        +verilator+rand+reset+2 "+verilator+seed+$seed") > "$folder/run.log" 2>&1 < /dev/null
+      # +stop_at_fail ends a testbench that has it at its first error
+      TIMEFORMAT="run %R %U %S"
+      { time { (cd "$tree" && timeout "$run_timeout" "$folder/obj/Vtb_$unit" \
+        +verilator+rand+reset+2 "+verilator+seed+$seed" +stop_at_fail) > "$folder/run.log" 2>&1 < /dev/null; }; } \
+        2>> "$folder/steps"
       status=$?
 
       # the first report of the testbench, its assertions or its watchdog
@@ -280,14 +324,17 @@ stop_all() {
 }
 trap stop_all INT TERM
 
+# starts a run on SLOTS slots of the pool
+declare -A slots_of
 launch() {
-  local name=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local name=$1 file=$2 line=$3 old=$4 new=$5 test=$6 slots=$7
   if [[ $name == proof-* ]]; then
     bash "$here/prove.sh" -o "$out" -t "$snapshot" "${name#proof-}" < /dev/null &
   else
-    run_one "$name" "$file" "$line" "$old" "$new" "$test" < /dev/null &
+    run_one "$name" "$file" "$line" "$old" "$new" "$test" "$slots" < /dev/null &
   fi
   pids+=($!)
+  slots_of[$!]=$slots
 }
 
 # a mutant waits for the run of its test without a fault, and is not run at
@@ -315,8 +362,14 @@ while ((${#queue[@]})); do
       echo "mutants: no run can start, the queue is stuck" >&2
       break
     fi
-    wait -n
-    running=$((running - 1))
+    finished=
+    wait -n -p finished
+    if [[ -n $finished ]]; then
+      running=$((running - ${slots_of[$finished]}))
+      unset "slots_of[$finished]"
+    elif ! jobs -r -p | grep -q .; then
+      running=0
+    fi
     continue
   fi
 
@@ -330,8 +383,12 @@ while ((${#queue[@]})); do
     echo 0 > "$out/$name/seconds"
     continue
   fi
-  launch "$name" "$file" "$line" "$old" "$new" "$test"
-  running=$((running + 1))
+  slots=1
+  if [[ $name == base-* ]]; then
+    slots=$((jobs - running < base_jobs ? jobs - running : base_jobs))
+  fi
+  launch "$name" "$file" "$line" "$old" "$new" "$test" "$slots"
+  running=$((running + slots))
 done
 wait
 trap - INT TERM

@@ -60,7 +60,7 @@ export MUTANT_PROOF_JOBS=${MUTANT_PROOF_JOBS:-1}
 make_options=(OPT_FAST=-O1 OPT_SLOW=-O0)
 
 # The compiler cache serves the run-time library, which every testbench
-# compiles alike, and any file that a earlier run compiled. It lives in the
+# compiles alike, and any file that an earlier run compiled. It lives in the
 # build folder, so that it needs no home folder, and paths below the output
 # folder are hashed relative to it, so that copies in other folders match.
 if command -v ccache > /dev/null; then

@@ -1034,8 +1034,11 @@ The proofs have the following limits.
 
 ``make mutants`` runs the deliberate test bugs of dv/mutants/mutants.csv. Each
 row is a one-line fault, given as the line's old and new text and the test
-that must catch it. The faults are applied to copies of the tree under
-``$(BUILD_DIR)/mutants`` and are never built into the design. The lines are
+that must catch it. A row names the test with the smallest build that was
+seen to kill it in a run of dv/mutants/run.sh, so many engine rows name the
+engine smoke test (``sclsmoke-b0``) rather than the engine testbench. The
+faults are applied to copies of the tree under ``$(BUILD_DIR)/mutants`` and
+are never built into the design. The lines are
 drawn with shuf from a fixed random source by dv/mutants/draw.sh, half of
 them on control logic, and each line takes its fault from a fixed list of
 operators. Later draws only add rows, with ids that continue after the
@@ -1050,7 +1053,20 @@ any report is not a kill, and fails the target as a survivor does. Every test
 named in the table first runs without a fault in the same run, and its
 mutants count only when that run passes. A mutant's build starts from a copy
 of that build, and only the generated C++ files whose text the fault changes
-are compiled again.
+are compiled again. The C++ is compiled at the optimization of the unit
+tests, through ccache where it is installed, with its cache in
+``$(BUILD_DIR)/ccache`` unless ``CCACHE_DIR`` names another. Every run is
+given the plusarg ``+stop_at_fail``, on which the engine testbench ends at its
+first error with a FAIL line instead of finishing its job list.
+
+The runs, the builds without a fault and the proofs share one pool of
+``MUTANT_JOBS`` slots, one for each core unless set. A mutant or a proof takes
+one slot, and a build without a fault compiles on up to half of them. The
+builds without a fault start first, the longest first by the times of the
+last run, and then the proofs and the mutants, grouped by test in the same
+order. Each run writes the wall and CPU seconds of its Verilator run, its
+copy of the build, its compile and link, and its simulation to the file
+``steps`` beside its logs.
 
 A survivor needs a new test that kills it or a proof that it is equivalent
 to the design, so each row ends killed, proved equivalent or waived. A row with

@@ -47,7 +47,9 @@ UNIT_OPT_O1    := scl
 VERILATOR_BASE := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
                   --build-jobs 2
 VERILATOR_SIM  := $(VERILATOR_BASE) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+# A unit's dv/unit/<unit>/verilate.f adds Verilator options of its own.
 VERILATOR_UNIT  = $(VERILATOR_BASE) \
+                  $(addprefix -f ,$(wildcard dv/unit/$(firstword $(subst -b, ,$*))/verilate.f)) \
                   -MAKEFLAGS "OPT_FAST=$(if $(filter $(UNIT_OPT_O1),$(firstword $(subst -b, ,$*))),-O1,-O0) OPT_SLOW=-O0"
 SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 

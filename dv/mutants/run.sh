@@ -56,8 +56,9 @@ out=$(cd "${BUILD_DIR:-build}/mutants" && pwd)
 base_jobs=${MUTANT_BUILD_JOBS:-$((jobs / 2 > 0 ? jobs / 2 : 1))}
 export MUTANT_PROOF_JOBS=${MUTANT_PROOF_JOBS:-1}
 
-# the optimization of the unit tests' builds
-make_options=(OPT_FAST=-O1 OPT_SLOW=-O0)
+# the optimization of the unit tests' builds, -O1 for the engine testbench and
+# -O0 for the rest, as make test builds them
+make_options=(OPT_SLOW=-O0)
 
 # The compiler cache serves the run-time library, which every testbench
 # compiles alike, and any file that an earlier run compiled. It lives in the
@@ -156,6 +157,7 @@ build_test() {
   TIMEFORMAT="verilate %R %U %S"
   { time { (cd "$tree" && verilator --cc --exe --main --timing --assert -Wno-fatal \
     --x-initial unique --x-assign unique --output-split "$output_split" \
+    $([[ -f $tree/dv/unit/$unit/verilate.f ]] && echo "-f dv/unit/$unit/verilate.f") \
     -f "dv/unit/$unit/tb.f" --top "tb_$unit" -GBUILD="$build" --Mdir "$folder/gen") 2>&3; }; } \
     3>&2 2>> "$folder/steps" || return 1
 
@@ -176,7 +178,9 @@ build_test() {
   # VM_USER_DIR is given here because Verilator writes it relative to the
   # output folder, which is wrong when the tree is not above that folder.
   TIMEFORMAT="compile %R %U %S"
-  { time make -C "$folder/obj" -f "Vtb_$unit.mk" -j "$build_jobs" "${make_options[@]}" \
+  local fast=-O0
+  [[ $unit == scl ]] && fast=-O1
+  { time make -C "$folder/obj" -f "Vtb_$unit.mk" -j "$build_jobs" "${make_options[@]}" OPT_FAST=$fast \
     VM_USER_DIR="$tree" "Vtb_$unit" 2>&3; } 3>&2 2>> "$folder/steps"
 }
 

@@ -29,7 +29,10 @@ Every unit testbench and both harness builds are built once, with the coverage
 instrumentation of section 8, so that each test runs once for ``make test`` and
 ``make coverage``. The unit testbenches are compiled at ``-O0``, because most
 of them run for seconds, and the scl testbench and the harness at ``-O1``,
-because their runs are long enough to repay the longer compile. On four cores
+because their runs are long enough to repay the longer compile. The regs
+testbench is converted with Verilator's gate optimization alone
+(dv/unit/regs/verilate.f), because its full optimization took about 110 s of
+one core against 8 s, for a run of about 3 s either way. On four cores
 or more ``make formal`` runs beside the other targets, which run at a lower
 priority so that no proof is slowed towards its time limit.
 

@@ -17,7 +17,8 @@ REGRESS_RESULTS := $(foreach seed,$(REGRESS_SEEDS), \
                          $(REGRESS_DIR)/harness/$(build)/$(test)/seed$(seed).result)))
 
 # Sustained-rate tests on a few seeds besides seed 1, for the spread of the busy figure
-REGRESS_PERF         ?= perf_busy perf_busy_lat150 perf_busy_fast perf_busy_fast_lat150
+REGRESS_PERF         ?= perf_busy perf_busy_lat150 perf_busy_fast perf_busy_fast_lat150 \
+                        perf_busy_real perf_busy_real_lat150
 REGRESS_PERF_SEEDS   ?= $(REGRESS_SEEDS)
 REGRESS_PERF_RESULTS := $(foreach seed,$(REGRESS_PERF_SEEDS), \
                           $(foreach build,$(HARNESS_BUILDS), \

@@ -17,9 +17,11 @@ namespace {
 // Jobs
 // =============================================================================
 
-shm::PbchDesc coded_pbch(Bench& bench, Layout& layout, Rng& rng) {
+// A fixed shape gives every job the same L_max and the same place of its LLRs
+// against the 1 KB burst boundaries, so that it takes the same cycles.
+shm::PbchDesc coded_pbch(Bench& bench, Layout& layout, Rng& rng, bool fixed_shape = false) {
   const int lmaxes[3] = {4, 8, 64};
-  const int lmax      = lmaxes[rng.below(3)];
+  const int lmax      = fixed_shape ? 8 : lmaxes[rng.below(3)];
   const int n_id      = static_cast<int>(rng.below(1008));
   auto      a_bar     = random_bits(rng, shm::kPbchA);
   if (lmax != 64) a_bar[30] = a_bar[31] = 0;
@@ -27,7 +29,8 @@ shm::PbchDesc coded_pbch(Bench& bench, Layout& layout, Rng& rng) {
   const auto    llr = demod.awgn(shm::pbch_encode(a_bar, n_id, lmax), -4.0, rng.next(), 4.0);
   shm::PbchDesc desc;
   desc.cookie      = static_cast<uint32_t>(rng.next());
-  desc.llr_addr    = layout.llrs.take(shm::kPbchE + 16, 16, rng.below(16));
+  desc.llr_addr    = fixed_shape ? layout.llrs.take(shm::kPbchE + 16, 1024, 0)
+                                : layout.llrs.take(shm::kPbchE + 16, 16, rng.below(16));
   desc.n_id        = static_cast<uint16_t>(n_id);
   desc.lmax        = static_cast<uint8_t>(lmax);
   desc.list_code   = 3;
@@ -103,12 +106,12 @@ SHM_TEST(cover_abort_stages, 8000000) {
   Arena  uci_area(0x02000000);
 
   // PBCH
-  auto pbch_job = [&] {
-    auto desc   = coded_pbch(bench, layout, rng);
+  auto pbch_job = [&](bool fixed_shape = false) {
+    auto desc   = coded_pbch(bench, layout, rng, fixed_shape);
     desc.ee_dis = true;
     return desc;
   };
-  auto           probe = pbch_job();
+  auto           probe = pbch_job(true);
   const uint64_t pbch_posted = bench.cycle;
   sw.post(1, probe.bytes());
   const uint64_t pbch_write = cycles_to_write(bench, sw, probe.result_addr, pbch_posted);
@@ -116,8 +119,8 @@ SHM_TEST(cover_abort_stages, 8000000) {
     for (int i = 0; i < 3; i++) sw.post(1, pbch_job().bytes());
     abort_after(bench, sw, 1, delay, "three PBCH jobs");
   }
-  for (int delay = static_cast<int>(pbch_write) - 24; delay <= static_cast<int>(pbch_write) + 2; delay++) {
-    sw.post(1, pbch_job().bytes());
+  for (int delay = static_cast<int>(pbch_write) - 64; delay <= static_cast<int>(pbch_write) + 2; delay++) {
+    sw.post(1, pbch_job(true).bytes());
     abort_after(bench, sw, 1, std::max(delay, 0), "one PBCH job near its result write");
   }
 
@@ -136,7 +139,7 @@ SHM_TEST(cover_abort_stages, 8000000) {
     sw.post_search(small_set(bench, layout, rng, 3, 432));
     abort_after(bench, sw, 0, delay, "search set of three beside a PBCH job");
   }
-  for (int delay = static_cast<int>(set_write) - 24; delay <= static_cast<int>(set_write) + 2; delay++) {
+  for (int delay = static_cast<int>(set_write) - 64; delay <= static_cast<int>(set_write) + 2; delay++) {
     sw.post_search(search_job());
     abort_after(bench, sw, 0, std::max(delay, 0), "one-candidate set near its hit write");
   }

@@ -1213,19 +1213,38 @@ dispatch's busy for every job it offers to an engine, which kills it. The miter
 of m036 compares the dispatch's store reference returns as one code each, zero
 without a valid, because the store reads an entry only with its valid.
 
-The results of all rows are given in the table below. The ten new rows and the
-eleven that moved were run with dv/mutants/run.sh on the RTL of this revision.
-The other 66 rows, whose lines did not change, carry the results of the
-previous revision's ``make mutants``, because this revision's CI run had not
-reached ``make mutants`` when the revision was submitted.
+Five rows were drawn on the lines changed by the 64-beat LLR bursts and the
+shared sub-block pattern. They are listed in the table below. Row m053 left the
+table with its proof, because its line of the burst splitter is gone, and rows
+m000, m052 and m026 were moved with their lines by follow.sh. Thirteen engine
+rows (m004 to m010, m049, m070, m073, m074, m076 and m078) name the engine
+smoke testbench, sclsmoke-b0, which kills each of them in a fraction of the
+engine testbench's time. The other engine rows keep scl-b0.
+
+====== ======================= ================================================ ==========
+Row    File                    Fault                                            Test
+====== ======================= ================================================ ==========
+m089   shm_enc_out_pkg.sv      The sub-block position subtracts the offset      enc-b0
+                               within a block instead of adding it
+m090   shm_dma_split.sv        The last burst's length loses the top bit of     dma-b0
+                               its block
+m091   shm_dma_split.sv        The beats to the next block boundary add the     dma-b0
+                               start offset instead of subtracting it
+m092   shm_dma_split.sv        The beats left after a burst subtract the        dma-b0
+                               burst's start offset instead of adding it
+m093   shm_dma_split.sv        The next burst's block address steps backward    dma-b0
+====== ======================= ================================================ ==========
+
+The results of all rows are given in the table below. They are those of the
+run of ``make mutants`` in the CI run on 8 cores that the README gives.
 
 =============================================== ============ ===================== ================
 Figure                                          Result       Target                Make target
 =============================================== ============ ===================== ================
-Rows in the table                               87           30 or more            ``make mutants``
-Killed                                          78           every row not proved  ``make mutants``
+Rows in the table                               91           30 or more            ``make mutants``
+Killed                                          83           every row not proved  ``make mutants``
                                                              or waived
-Proved equivalent                               7            every survivor        ``make mutants``
+Proved equivalent                               6            every survivor        ``make mutants``
 Waived                                          2            at most 2             ``make mutants``
 Survived or not judged                          0            0                     ``make mutants``
 =============================================== ============ ===================== ================

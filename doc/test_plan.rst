@@ -1289,7 +1289,8 @@ was hit, or when a cover point has no hit or is missing from the data.
 -----------
 
 The figures below are those of ``make coverage`` in the CI run of this
-revision on a clean clone (commit 76cd761, seed 1), over the unit testbenches
+revision confined to two cores on a clean clone (commit f6aaabe, seed 1), over
+the unit testbenches
 and the top-level tests of both builds. The construction store is counted with
 cons. Lines and branches are counted after the exclusions of section 8.3, and
 283 lines and 272 branch arms are left out as not counted by the simulator.
@@ -1300,20 +1301,21 @@ Unit     Lines         Lines %   Branch arms      Arms %    Make target
 common   139 of 139    100.0%    81 of 81         100.0%    make coverage
 cons     670 of 670    100.0%    246 of 247       99.6%     make coverage
 dma      235 of 235    100.0%    99 of 99         100.0%    make coverage
-enc      760 of 760    100.0%    378 of 380       99.5%     make coverage
+enc      746 of 746    100.0%    376 of 378       99.5%     make coverage
 regs     527 of 527    100.0%    310 of 310       100.0%    make coverage
 rrec     324 of 324    100.0%    126 of 126       100.0%    make coverage
 scl      1067 of 1081  98.7%     458 of 470       97.4%     make coverage
 search   897 of 897    100.0%    321 of 322       99.7%     make coverage
 top      4 of 4        100.0%    none             -         make coverage
-pkg      none          -         none             -         make coverage
-Total    4623 of 4637  99.7%     2019 of 2035     99.2%     make coverage
+pkg      34 of 34      100.0%    9 of 12          75.0%     make coverage
+Total    4643 of 4657  99.7%     2026 of 2045     99.1%     make coverage
 ======== ============= ========= ================ ========= ==============
 
 All 135 cover points were hit. The code that stays uncovered is listed with
-its reasons in section 8.5. ``make coverage`` took 731 s at ``-j8`` on 8
-cores in that CI run, most of it in the two harness builds with coverage, which
-then were separate from the builds of ``make test``.
+its reasons in section 8.5. The lines of the encoder's output package that held
+the sub-block pattern now count under pkg. ``make coverage`` took 6 s in that
+run, because ``make test`` had built and run every test with the
+instrumentation.
 
 8.3 Exclusions
 --------------
@@ -1477,6 +1479,14 @@ shm_scl_ctrl.sv:185 to 188,            Arms that return from a function (node_sp
 shm_scl_cycles.sv:62 to 71,            node_saving and whole), which Verilator 5.052 does
 shm_scl_feed.sv:103 to 107             not count, taken by every node of the scl
                                        testbench. Not excluded, so counted as uncovered
+shm_pkg.sv:669, then arm               The floor of N at 32 in shm_n_log. Unreachable as
+                                       far as read, because K of at least 18 gives n2 of
+                                       8 or more and n1 of 5 or more. Not excluded,
+                                       because not proved
+shm_pkg.sv:678 and 679, then arms      Arms that return from shm_rm_mode, which Verilator
+                                       5.052 does not count, although the repetition and
+                                       puncturing jobs of rm_modes take them. Counted
+                                       since the package holds the sub-block pattern
 ====================================== ====================================================
 
 9. Netlist tests

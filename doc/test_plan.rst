@@ -1312,8 +1312,10 @@ Total    4643 of 4657  99.7%     2026 of 2045     99.1%     make coverage
 ======== ============= ========= ================ ========= ==============
 
 All 135 cover points were hit. The code that stays uncovered is listed with
-its reasons in section 8.5. The lines of the encoder's output package that held
-the sub-block pattern now count under pkg. ``make coverage`` took 6 s in that
+its reasons in section 8.5. The functions of shm_pkg (34 lines and 12 branch
+arms) are counted in this run and were not counted in the run of release 1.1,
+since the package took the sub-block pattern. Why the simulator now counts
+them was not looked into. ``make coverage`` took 6 s in that
 run, because ``make test`` had built and run every test with the
 instrumentation.
 
@@ -1485,8 +1487,7 @@ shm_pkg.sv:669, then arm               The floor of N at 32 in shm_n_log. Unreac
                                        because not proved
 shm_pkg.sv:678 and 679, then arms      Arms that return from shm_rm_mode, which Verilator
                                        5.052 does not count, although the repetition and
-                                       puncturing jobs of rm_modes take them. Counted
-                                       since the package holds the sub-block pattern
+                                       puncturing jobs of rm_modes take them
 ====================================== ====================================================
 
 9. Netlist tests

@@ -1030,10 +1030,12 @@ beats at its offset, which is more than the proof's byte pattern per client.
 ----------------------
 
 Every task passes. The run time of each task is printed in the summary of
-``make formal``. The whole target, with its eight simulation runs, took 299 s
-at ``-j8`` on 8 cores in the CI run that the README gives (commit 76cd761), and
-the longest tasks were formal-move:feed (295 s) and formal-move:cover (251 s),
-which now carry the store model.
+``make formal``. The whole target, with its eight simulation runs, took 199 s
+at ``-j8`` beside the other targets in the CI run on 8 cores that the README
+gives (commit 9b38f7a), and 344 s in the run confined to two cores (commit
+f6aaabe). In the first, the longest tasks were formal-move:feed (195 s),
+formal-move:cover (166 s) and formal-dma:delivery (151 s), which checks the
+64-beat LLR bursts.
 
 The realignment FIFO of each DMA read client has one place more than the burst
 limit. An entry is popped one cycle after the last burst of its request

@@ -34,7 +34,11 @@ testbench is converted with Verilator's gate optimization alone
 (dv/unit/regs/verilate.f), because its full optimization took about 110 s of
 one core against 8 s, for a run of about 3 s either way. On four cores
 or more ``make formal`` runs beside the other targets, which run at a lower
-priority so that no proof is slowed towards its time limit.
+priority so that no proof is slowed towards its time limit. On a clean clone
+with an empty HOME, ``.ci/run`` took 1,348 s (22 minutes) on 8 cores (commit 8c1af64) and
+4,277 s (71 minutes) confined to two cores (commit f6aaabe), against an aim
+of about 30 minutes on 8 cores and under 100 minutes on two. The README gives
+each target's time.
 
 2. Unit testbenches
 ===================
@@ -1030,11 +1034,11 @@ beats at its offset, which is more than the proof's byte pattern per client.
 ----------------------
 
 Every task passes. The run time of each task is printed in the summary of
-``make formal``. The whole target, with its eight simulation runs, took 199 s
+``make formal``. The whole target, with its eight simulation runs, took 194 s
 at ``-j8`` beside the other targets in the CI run on 8 cores that the README
-gives (commit 9b38f7a), and 344 s in the run confined to two cores (commit
-f6aaabe). In the first, the longest tasks were formal-move:feed (195 s),
-formal-move:cover (166 s) and formal-dma:delivery (151 s), which checks the
+gives (commit 8c1af64), and 344 s in the run confined to two cores (commit
+f6aaabe). In the first, the longest tasks were formal-move:feed (190 s),
+formal-move:cover (130 s) and formal-dma:delivery (124 s), which checks the
 64-beat LLR bursts.
 
 The realignment FIFO of each DMA read client has one place more than the burst
@@ -1238,7 +1242,8 @@ m093   shm_dma_split.sv        The next burst's block address steps backward    
 ====== ======================= ================================================ ==========
 
 The results of all rows are given in the table below. They are those of the
-run of ``make mutants`` in the CI run on 8 cores that the README gives.
+run of ``make mutants`` in the CI run on 8 cores that the README gives (commit
+8c1af64), and the run on two cores gave the same.
 
 =============================================== ============ ===================== ================
 Figure                                          Result       Target                Make target

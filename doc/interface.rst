@@ -783,7 +783,7 @@ store entries are listed in the table below.
 Item                          Large build   Small build
 ============================= ============= =============
 LLR buffers (B)               7             3
-Construction store entries    4             4
+Construction store entries    8             4
 Expanded search jobs waiting  32            32
 for dispatch, at most (the
 whole window)
@@ -803,6 +803,22 @@ kept out of the dispatch decision for timing. A job uses its entry from
 dispatch until it starts or is dropped. A construction is not tied to a ring
 and always completes, so an abort never leaves a partial entry.
 
+A dispatched job reads no LLRs from memory when, in the cycle in which rate
+recovery takes it, an earlier job of the same ring with the same LLR address, E,
+N and rate-matching mode holds a buffer. The other DCI sizes of one candidate
+are the usual case, because their recovered LLRs are the same. The job takes a
+buffer of its own, and once the LLRs of the earlier job are recovered, rate
+recovery copies them into that buffer, 16 a cycle, which takes N / 16 cycles.
+The earlier job is the source, and of several such jobs the one dispatched
+first. A job holds its buffer from its dispatch until the buffer is freed, as
+given below. A source buffer is kept until every copy from it has ended, also
+after its own job has started or left the buffer. A job that shares takes the
+outcome of the source's read, so when that read ends in an error the job
+returns an LLR error too. Jobs of equal N are dispatched in expansion order, so
+the source comes before the job in expansion order, in the same set or an
+earlier set of the ring, and the record of section 5.5 does not change. Whether
+a job shares depends on engine and bus timing and is free at the ports.
+
 Dispatched jobs are given engine slots in the order of dispatch, each as soon
 as a slot is free. The slot goes to an idle engine if there is one, otherwise
 to the engine with fewer occupied slots, otherwise to the engine whose decode
@@ -813,7 +829,8 @@ N / 16 + 17 cycles after it is given once the construction and the LLRs are
 ready, of which N / 16 + 12 are rows. In
 the small build the buffer is freed when the last LLR row reaches the slot. In
 the large build it is held until the engine takes the job for decoding, so that
-the job can move.
+the job can move. An engine takes a loaded job for decoding in the cycle after
+its previous decode ends, when its result buffer has room.
 
 In the large build a job that waits in a loaded slot while its engine decodes
 another job moves to the other engine in any cycle in which all of the
@@ -841,7 +858,9 @@ the ports. The checks below hold there.
 
 * ENG_MOVED reads 0 in the small build (section 3.1).
 * A move never changes a record.
-* Every job reads its LLRs from memory once, also when it moves.
+* No job reads its LLRs from memory more than once, also when it moves, and a
+  job that shares the LLRs of another reads none. Every beat of a decoded
+  job's LLRs is read at least once while the job is open.
 * The sums of ENG_JOBS and ENG_EARLY over the engines are those of section 6.6,
   within its bounds after an LLR error.
 
@@ -879,6 +898,29 @@ Reset                                           Every slot, buffer, store entry 
                                                 cleared
 =============================================== ==================================================
 
+Sharing meets other events in the outcomes below.
+
+=============================================== ==================================================
+Meeting                                         Outcome
+=============================================== ==================================================
+Abort of the ring                               The source and every job that shares with it are
+                                                of that ring and are dropped as any job of the
+                                                ring. A copy in progress ends or stops, and no
+                                                row of it reaches a slot
+Source job moves                                The copy reads the same buffer, because a move
+                                                leaves the LLRs in it
+Source job starts, or its last row reaches its  Its buffer is freed once every copy from it has
+slot in the small build, before a copy has      ended
+ended
+LLR read error of the source                    The job that shares returns an LLR error without
+                                                decoding, as the source does
+A third job with the same LLR address, E, N,    It shares with the job dispatched first among
+mode and ring                                   those that hold a buffer
+Job of another ring with the same LLR address   Reads its own LLRs. Jobs of different rings never
+                                                share
+Reset                                           Every buffer, copy and source is cleared
+=============================================== ==================================================
+
 The dispatch order follows the rules below.
 
 * Among the search-set jobs that have been expanded and not yet dispatched, the
@@ -891,7 +933,7 @@ The dispatch order follows the rules below.
 
 A job is therefore never dispatched ahead of an earlier job of the same set
 whose N is at least as large, which can be seen at the ports in the order of
-the first LLR read of each job. Which jobs wait together depends on engine and
+the first LLR read of each job that reads its LLRs. Which jobs wait together depends on engine and
 bus timing, so the order of any other pair of LLR reads is free at the ports.
 Which engine decodes a job is free, and so is the split of ENG_JOBS and
 ENG_EARLY between the engines. Dispatch order never changes a record.
@@ -1002,8 +1044,8 @@ to 5.7% of the window.
 The model then added the features below to release 1.1, each alone and in
 combinations, for a rework of the feed. The rework aims at 92% busy on both
 mixes in every order, which the model must show as 94% to allow for its error
-on the high side. Of these features, B64 is built (section 2.2), and the others
-are not.
+on the high side. Of these features, B64, G1, E8 and R are built (section 2.2
+and the rules above), and the others are not.
 
 ====== ===========================================================================
 Name   Feature in the model
@@ -1052,7 +1094,7 @@ E8 or E16                                     86.8%  92.6%  7        72.9%  81.1
 P                                             86.8%  92.6%  7        72.4%  79.9%  42
 R                                             86.8%  92.6%  7        86.5%  90.8%  29
 F32, G1, B64, E8, R (chosen for the design)   89.9%  94.7%  3        89.9%  94.9%  6
-G1, B64, E8, R                                87.4%  93.7%  6        87.8%  93.1%  13
+G1, B64, E8, R (built)                       87.4%  93.7%  6        87.8%  93.1%  13
 F32, B64, E8, R                               88.9%  95.1%  4        87.1%  94.1%  8
 F32, G1, E8, R                                89.6%  94.7%  3        89.2%  94.8%  7
 F32, G1, B64, R                               89.9%  94.7%  3        88.5%  93.6%  11
@@ -1078,8 +1120,10 @@ at most 2.8% of an engine on the test mix and 5.4% on the search mix, the start
 of a loaded job at most 1.6%, and an engine with no job given to it while jobs
 remain to be dispatched at most 4.3% on the search mix.
 
-F32, G1, B64, E8 and R are chosen for the design. Of the combinations whose
-lowest figure on both mixes is within 0.5 points of the best, this one has the
+F32, G1, B64, E8 and R were chosen for the design, and all but F32 are built.
+G1, B64, E8 and R give lowest figures of 87.4% and 87.8% in the model. Of the
+combinations whose
+lowest figure on both mixes is within 0.5 points of the best, the chosen one has the
 fewest figures below 92% (9 of 84), and lowest figures closer than that depend
 on where the seeds place their hits rather than on the feed. The features left
 out were rejected for the reasons below.
@@ -1129,11 +1173,11 @@ W64/1, F32, G0, B64, E8, R                    86.0%  92.8%  17       83.0%  90.8
 
 Seven buffers are kept from release 1.0. A buffer is held from its dispatch
 until its job starts in the large build, so that a waiting job can move, which
-takes one buffer beside each decoding engine. Four store entries hold the
+takes one buffer beside each decoding engine. The store entries hold the
 constructions of the jobs that wait with their buffers when the jobs of a set
-use up to four distinct pairs of A and E. A set with more distinct pairs waits
-for an entry to free, and then prepares one construction at a time as release
-1.0 did. The model pins an entry from the dispatch of a job to its start, as
+use up to eight distinct pairs of A and E in the large build and four in the
+small build. A set with more distinct pairs waits for an entry to free, and
+then prepares one construction at a time as release 1.0 did. The model pins an entry from the dispatch of a job to its start, as
 given above. In the search mix, with ten pairs, E8 gains most at a read latency
 of 150 cycles, where more jobs wait with their buffers.
 

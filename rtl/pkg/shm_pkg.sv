@@ -36,7 +36,7 @@ package shm_pkg;
       reorder_depth: 32,
       ring_jobs:     4,
       llr_buffers:   7,
-      cons_entries:  4
+      cons_entries:  8
   };
 
   localparam shm_cfg_t SHM_CFG_SMALL = '{
@@ -61,7 +61,7 @@ package shm_pkg;
   localparam int unsigned SHM_MAX_ENGINES = 2;
   localparam int unsigned SHM_ENG_W       = 1;
   localparam int unsigned SHM_SLOTS       = 2;
-  localparam int unsigned SHM_ENTRY_W     = 2;    // construction store entry, up to 4
+  localparam int unsigned SHM_ENTRY_W     = 3;    // construction store entry, up to 8
   localparam int unsigned SHM_PATHS       = 8;
 
   localparam int unsigned SHM_ADDR_W      = 32;

@@ -1094,7 +1094,7 @@ E8 or E16                                     86.8%  92.6%  7        72.9%  81.1
 P                                             86.8%  92.6%  7        72.4%  79.9%  42
 R                                             86.8%  92.6%  7        86.5%  90.8%  29
 F32, G1, B64, E8, R (chosen for the design)   89.9%  94.7%  3        89.9%  94.9%  6
-G1, B64, E8, R (built)                       87.4%  93.7%  6        87.8%  93.1%  13
+G1, B64, E8, R (built)                        87.4%  93.7%  6        87.8%  93.1%  13
 F32, B64, E8, R                               88.9%  95.1%  4        87.1%  94.1%  8
 F32, G1, E8, R                                89.6%  94.7%  3        89.2%  94.8%  7
 F32, G1, B64, R                               89.9%  94.7%  3        88.5%  93.6%  11
@@ -1122,10 +1122,10 @@ remain to be dispatched at most 4.3% on the search mix.
 
 F32, G1, B64, E8 and R were chosen for the design, and all but F32 are built.
 G1, B64, E8 and R give lowest figures of 87.4% and 87.8% in the model. Of the
-combinations whose
-lowest figure on both mixes is within 0.5 points of the best, the chosen one has the
-fewest figures below 92% (9 of 84), and lowest figures closer than that depend
-on where the seeds place their hits rather than on the feed. The features left
+combinations whose lowest figure on both mixes is within 0.5 points of the
+best, the chosen one has the fewest figures below 92% (9 of 84), and lowest
+figures closer than that depend on where the seeds place their hits rather
+than on the feed. The features left
 out were rejected for the reasons below.
 
 * W64 shortens the tail of the test mix (at most 6.3% of an engine against

@@ -803,21 +803,22 @@ kept out of the dispatch decision for timing. A job uses its entry from
 dispatch until it starts or is dropped. A construction is not tied to a ring
 and always completes, so an abort never leaves a partial entry.
 
-A dispatched job reads no LLRs from memory when, in the cycle in which rate
-recovery takes it, an earlier job of the same ring with the same LLR address, E,
-N and rate-matching mode holds a buffer. The other DCI sizes of one candidate
-are the usual case, because their recovered LLRs are the same. The job takes a
-buffer of its own, and once the LLRs of the earlier job are recovered, rate
-recovery copies them into that buffer, 16 a cycle, which takes N / 16 cycles.
-The earlier job is the source, and of several such jobs the one dispatched
-first. A job holds its buffer from its dispatch until the buffer is freed, as
-given below. A source buffer is kept until every copy from it has ended, also
-after its own job has started or left the buffer. A job that shares takes the
-outcome of the source's read, so when that read ends in an error the job
-returns an LLR error too. Jobs of equal N are dispatched in expansion order, so
-the source comes before the job in expansion order, in the same set or an
-earlier set of the ring, and the record of section 5.5 does not change. Whether
-a job shares depends on engine and bus timing and is free at the ports.
+A dispatched job reads no LLRs from memory when, as rate recovery takes it, an
+earlier job of the same ring with the same LLR address, E, N and rate-matching
+mode holds a buffer that is not freed in that cycle. The other DCI sizes of one
+candidate are the usual case, because their recovered LLRs are the same. The
+job takes a buffer of its own, and once the LLRs of the earlier job are
+recovered without error, rate recovery copies them into that buffer, 16 a cycle,
+which takes N / 16 cycles. The earlier job is the source, and of several such
+jobs the one dispatched first. A job holds its buffer from its dispatch until
+the buffer is freed, as given below. A source buffer is kept until every copy
+from it has ended, also after its own job has started or left the buffer. When
+the source's read ends in an error, no copy is made, and every job that waits
+to share it reads its own LLRs from memory, so the outcome of each job is that
+of its own read. Sharing therefore never changes a record. Whether a job shares
+depends on engine and bus timing and is free at the ports. The LLR bytes of a
+job must not change while the job is open, as for any data that the block
+reads.
 
 Dispatched jobs are given engine slots in the order of dispatch, each as soon
 as a slot is free. The slot goes to an idle engine if there is one, otherwise
@@ -830,7 +831,8 @@ ready, of which N / 16 + 12 are rows. In
 the small build the buffer is freed when the last LLR row reaches the slot. In
 the large build it is held until the engine takes the job for decoding, so that
 the job can move. An engine takes a loaded job for decoding in the cycle after
-its previous decode ends, when its result buffer has room.
+its previous decode ends, or, when its two-entry result buffer is then full,
+in the first cycle after that in which it has room.
 
 In the large build a job that waits in a loaded slot while its engine decodes
 another job moves to the other engine in any cycle in which all of the
@@ -860,7 +862,8 @@ the ports. The checks below hold there.
 * A move never changes a record.
 * No job reads its LLRs from memory more than once, also when it moves, and a
   job that shares the LLRs of another reads none. Every beat of a decoded
-  job's LLRs is read at least once while the job is open.
+  job's LLRs is read from memory at least once, by the job or by an earlier
+  job of its ring with the same LLR address, E, N and mode.
 * The sums of ENG_JOBS and ENG_EARLY over the engines are those of section 6.6,
   within its bounds after an LLR error.
 
@@ -905,17 +908,21 @@ Meeting                                         Outcome
 =============================================== ==================================================
 Abort of the ring                               The source and every job that shares with it are
                                                 of that ring and are dropped as any job of the
-                                                ring. A copy in progress ends or stops, and no
-                                                row of it reaches a slot
+                                                ring. A copy that has started runs to its end
+                                                and its buffer is freed then. A copy that has
+                                                not started is not made. No row of either
+                                                reaches a slot
 Source job moves                                The copy reads the same buffer, because a move
                                                 leaves the LLRs in it
 Source job starts, or its last row reaches its  Its buffer is freed once every copy from it has
 slot in the small build, before a copy has      ended
 ended
-LLR read error of the source                    The job that shares returns an LLR error without
-                                                decoding, as the source does
+LLR read error of the source                    The source returns its LLR error. Every job that
+                                                waits to share it reads its own LLRs
 A third job with the same LLR address, E, N,    It shares with the job dispatched first among
 mode and ring                                   those that hold a buffer
+Source buffer freed in the cycle in which rate  The buffer is not a source, and the job reads
+recovery takes the job                          its own LLRs unless another buffer qualifies
 Job of another ring with the same LLR address   Reads its own LLRs. Jobs of different rings never
                                                 share
 Reset                                           Every buffer, copy and source is cleared
@@ -1003,15 +1010,21 @@ Construction with the store                     2.4        4.5
 LLR reads, memory of the test (70% beat rate)   23.9       43.9
 LLR reads, latency 150, 16-beat bursts          38.8       57.0
 LLR reads, latency 150, 64-beat bursts          23.9       43.9
+LLR reads with sharing, memory of the test      23.9       22.0
 Buffer read-out, 16 LLRs a cycle                22.7       26.0
 Buffer read-out, 32 LLRs a cycle                13.3       15.0
 Store rows, one a cycle                         30.7       34.0
 Store rows, two a cycle                         15.3       17.0
 =============================================== ========== ==========
 
-In the search mix the LLR reads take nearly all the time that the engines give
-them, because each candidate is read once for each of its two sizes and a level
-16 candidate reads 108 beats. The reads, not the fills, then bound the feed.
+Without sharing, the LLR reads of the search mix take nearly all the time that
+the engines give them, because each candidate is read once for each of its two
+sizes and a level 16 candidate reads 108 beats. Both sizes of every candidate
+of the search mix have the same N and mode, so with sharing each candidate is
+read once, 15.4 beats a job on average, and the row with sharing counts each
+candidate's beats once at the test's beat rate. A job that shares still holds
+its own buffer from its dispatch, so sharing does not shorten the time for
+which the buffers are held.
 At a latency of 150 cycles the eight reads in flight hold 2 KB with 16-beat
 bursts and 8 KB with 64-beat bursts, and with 64-beat bursts they are as fast
 as the beat rate in both mixes.

@@ -46,7 +46,17 @@ LLR read error on a moved job, a construction reused after an abort, a full
 window, reset in mid-load and in mid-construction, the small build, the sizes
 11 and 8 on one candidate, every entry in use, a fill for an entry whose jobs
 were all dropped, four references given back in one cycle, an encode
-construction among store constructions, and every exit path of a job.
+construction among store constructions, and every exit path of a job. LLR
+sharing, eight store entries and the start in the cycle after a decode ends
+were reviewed in the same way from the requirements, the plan and the change
+to the specification, apart from their design, and findings 56 to 63 come from
+that review. The cases worked and found to hold were sharing within one set
+with a read error of either job, the order of sharing jobs across two sets of
+a ring, duplicates, skipped jobs and jobs left undispatched after an error as
+sources, one address at two modes, LLR memory reused by software, buffers held
+by sources and sharers in both builds, a source that moves, a third job with
+one key, the store's reference counts with eight entries, and the start
+meeting a move or an abort.
 
 2. Findings
 ===========
@@ -575,6 +585,70 @@ be wrong or a target missed, and Minor otherwise.
        among clients is free.
      - ``dma`` testbench (eight 64-beat bursts in flight with other clients
        waiting), ``ring_priority``
+   * - 56
+     - LLR sharing across the sets of a ring let a one-off read error of the
+       source reach a job of a later set (two sets over one candidate, the
+       first read failing once). Whether the later set completed with
+       READ_ERR or OK then depended on whether its job was dispatched before
+       the source started.
+     - Major
+     - Section 5.6: no copy is made from a read that failed, and every job
+       that waits to share it reads its own LLRs, so each job has the outcome
+       of its own read.
+     - ``rrec`` testbench (source read error with sharers waiting),
+       ``share_llr_error``
+   * - 57
+     - The port check that every beat of a decoded job is read while the job
+       is open failed a correct design, because a job of a set posted after
+       the source's read shares that read.
+     - Medium
+     - Section 5.6 checks that every beat is read by the job or by an earlier
+       job of its ring with the same address, E, N and mode.
+     - ``share_sizes``, ``share_abort``
+   * - 58
+     - An abort during a copy had two outcomes. A copy that stopped could leave
+       a bound slot waiting for rows forever, and a copy that ran on could
+       write into a buffer freed at once and taken by a job of another ring.
+     - Major
+     - Section 5.6: a copy that has started runs to its end and its buffer is
+       freed then, and a copy that has not started is not made.
+     - ``rrec`` testbench (abort before and during a copy), ``share_abort``
+   * - 59
+     - A source whose read failed was never recovered, so its copies never
+       ended and its buffer and its sharers' slots were held for good.
+     - Medium
+     - Fixed with finding 56: a failed source read ends the wait of its
+       sharers, which read their own LLRs.
+     - ``rrec`` testbench (source read error with sharers waiting)
+   * - 60
+     - A source buffer freed in the cycle in which rate recovery takes a job
+       with its key had no outcome, so the job could copy the LLRs of the
+       buffer's next job.
+     - Medium
+     - Section 5.6: such a buffer is not a source.
+     - ``rrec`` testbench (release in the cycle of the lookup)
+   * - 61
+     - The port checks pass a share keyed without E (two candidates at one
+       address with E 864 and E 600). Only a record check with a DCI hidden
+       in the shorter candidate tells them apart.
+     - Minor
+     - The directed case is in the tests.
+     - ``share_sizes`` (one address at two values of E, a DCI in the shorter)
+   * - 62
+     - The start in the cycle after a decode ends gave no cycle when the
+       result buffer is full then, as when both engines end in one cycle.
+     - Minor
+     - Section 5.6: the first cycle after that in which the buffer has room.
+       The feed model does not count this wait.
+     - ``scl`` testbench (start with a full result buffer)
+   * - 63
+     - Section 5.6 still said that the LLR reads bound the feed of the search
+       mix, which sharing changes.
+     - Minor
+     - Section 5.6 gives the read rate with sharing, 22.0 cycles a job
+       against 43.9, and says that sharing does not shorten the time for
+       which buffers are held.
+     - ``perf_busy_real``, ``make feed-model``
 
 3. Specification check
 ======================

@@ -832,7 +832,8 @@ the small build the buffer is freed when the last LLR row reaches the slot. In
 the large build it is held until the engine takes the job for decoding, so that
 the job can move. An engine takes a loaded job for decoding in the cycle after
 its previous decode ends, or, when its two-entry result buffer is then full,
-in the first cycle after that in which it has room.
+in the first cycle after that in which it has room. After a decode stopped by
+an abort, the next job is taken one cycle later.
 
 In the large build a job that waits in a loaded slot while its engine decodes
 another job moves to the other engine in any cycle in which all of the
@@ -842,6 +843,7 @@ conditions below hold.
   result that the search unit has not taken.
 * No dispatched job is waiting for a slot or being offered to an engine, and
   the construction store's fill queue has room.
+* The decoding engine is not in the last cycle of its decode.
 * The decoding engine's predicted rest of its decode, from N and K, is above
   128 cycles. At N 512 the prediction exceeds the full decode by about 65 to
   80 cycles, and a move costs a reload of up to about 60 cycles.
@@ -875,11 +877,10 @@ Meeting                                         Outcome
 Start of the waiting job                        Cannot meet a move. An engine starts a job only
                                                 when it decodes nothing, and a job moves only
                                                 while its engine decodes another
-End of the decode beside the waiting job        The job moves if the conditions hold in that
-                                                cycle, which can happen only when the decode
-                                                ends before its predicted length, as after an
-                                                early exit. The engine it left is then idle.
-                                                Otherwise the job starts on its own engine
+End of the decode beside the waiting job        The job does not move in that cycle. It starts
+                                                on its own engine in the next cycle when the
+                                                result buffer has room, and otherwise waits
+                                                there for room, when it can still move
 Abort of the waiting job's ring                 The job does not move. In the cycle after a
                                                 move, an abort finds the job in the new slot,
                                                 which is dropped as any slot being loaded

@@ -880,7 +880,7 @@ Start of the waiting job                        Cannot meet a move. An engine st
 End of the decode beside the waiting job        The job does not move in that cycle. It starts
                                                 on its own engine in the next cycle when the
                                                 result buffer has room, and otherwise waits
-                                                there for room, when it can still move
+                                                there for room
 Abort of the waiting job's ring                 The job does not move. In the cycle after a
                                                 move, an abort finds the job in the new slot,
                                                 which is dropped as any slot being loaded

@@ -68,18 +68,17 @@ module shm_cons_store
   // Lookup
   // ===========================================================================
 
-  // A hit is a compare of the key against the registered keys. The victim
-  // depends on registered state only, so it settles beside the compare. An
-  // entry stays taken until its construction ends, also with no reference
-  // left, because a construction cannot be stopped and would write into it.
-  logic   [Entries-1:0] hit;
-  logic   [Entries-1:0] free;
-  logic   [Entries-1:0] victim;
-  logic                 look_hit;
-  entry_t               hit_entry;
-  entry_t               victim_entry;
-  logic                 take;
-  logic                 alloc;
+  // A hit is a compare of the key against the registered keys. An entry
+  // stays taken until its construction ends, also with no reference left,
+  // because a construction cannot be stopped and would write into it.
+  logic [Entries-1:0]              hit;
+  logic [Entries-1:0]              free;
+  logic [Entries-1:0][Entries-1:0] older;
+  logic [Entries-1:0]              victim;
+  logic [Entries-1:0]              chosen;
+  logic                            look_hit;
+  logic                            take;
+  logic                            alloc;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -88,24 +87,21 @@ module shm_cons_store
     end
   end
 
-  // least recently used free entry, the largest age
+  // Bit f of older[e] is set when entry f was used before entry e. The
+  // order and the victim come from registered state only, so they settle
+  // beside the key compare, and the age update needs no entry number.
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      victim[e] = free[e];
       for (int f = 0; f < Entries; f++) begin
-        if (free[f] && (age_q[f] > age_q[e])) begin
-          victim[e] = 1'b0;
-        end
+        older[e][f] = age_q[f] > age_q[e];
       end
     end
   end
 
+  // least recently used free entry, the largest age
   always_comb begin
-    hit_entry    = '0;
-    victim_entry = '0;
     for (int e = 0; e < Entries; e++) begin
-      if (hit[e]) hit_entry |= entry_t'(e);
-      if (victim[e]) victim_entry |= entry_t'(e);
+      victim[e] = free[e] && ((free & older[e]) == '0);
     end
   end
 
@@ -114,9 +110,16 @@ module shm_cons_store
   // equals an entry's therefore waits while no entry is free.
   assign look_hit     = |hit;
   assign look_ready_o = |free;
-  assign look_entry_o = look_hit ? hit_entry : victim_entry;
+  assign chosen       = look_hit ? hit : victim;
   assign take         = look_valid_i && look_ready_o;
   assign alloc        = take && !look_hit;
+
+  always_comb begin
+    look_entry_o = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (chosen[e]) look_entry_o |= entry_t'(e);
+    end
+  end
 
   // ===========================================================================
   // References, pins and ages
@@ -149,13 +152,13 @@ module shm_cons_store
       end
     end else begin
       for (int e = 0; e < Entries; e++) begin
-        refs_q[e] <= refs_q[e] + RefW'(take && (look_entry_o == entry_t'(e))) - refs_back[e];
+        refs_q[e] <= refs_q[e] + RefW'(take && chosen[e]) - refs_back[e];
         pins_q[e] <= pins_q[e] + PinW'(fill_push && (fill_i.entry == entry_t'(e)))
                    - PinW'(fill_done && (done_entry_q == entry_t'(e)));
         if (take) begin
-          if (look_entry_o == entry_t'(e)) begin
+          if (chosen[e]) begin
             age_q[e] <= '0;
-          end else if (age_q[e] < age_q[look_entry_o]) begin
+          end else if ((chosen & older[e]) != '0) begin
             age_q[e] <= age_q[e] + 1'b1;
           end
         end
@@ -615,11 +618,16 @@ module shm_cons_store
         (run_q && run_entry_q == entry_t'(e)) |-> built_q[e]);
   end
 
+  // ages stay a permutation of 0 to Entries - 1, also where the age field
+  // is wider than the entry count needs
   logic ages_distinct;
+  logic ages_in_range;
 
   always_comb begin
     ages_distinct = 1'b1;
+    ages_in_range = 1'b1;
     for (int e = 0; e < Entries; e++) begin
+      if (32'(age_q[e]) >= Entries) ages_in_range = 1'b0;
       for (int f = e + 1; f < Entries; f++) begin
         if (age_q[e] == age_q[f]) ages_distinct = 1'b0;
       end
@@ -627,7 +635,10 @@ module shm_cons_store
   end
 
   ages_order :
-  assert property (@(posedge clk) disable iff (!rst_ni) ages_distinct);
+  assert property (@(posedge clk) disable iff (!rst_ni) ages_distinct && ages_in_range);
+
+  victim_oldest_free :
+  assert property (@(posedge clk) disable iff (!rst_ni) look_ready_o |-> $onehot(victim));
 `endif
 
 endmodule

@@ -17,3 +17,8 @@ lint_off -rule PINCONNECTEMPTY
 // The package holds constants for every unit, the model and the register
 // header, and no single build uses all of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/shm_pkg.sv"
+
+// Store entries are numbered in SHM_ENTRY_W bits in both builds, and the
+// small build's four entries use only the low two. The store's assertions
+// check every entry number that reaches it against cons_entries.
+lint_off -rule WIDTHTRUNC -file "*rtl/cons/shm_cons_store.sv" -match "Bit extraction of * requires 2 bit index, not 3 bits*"

@@ -22,6 +22,8 @@ module tb_store;
 
   localparam shm_cfg_t CFG      = (BUILD == 0) ? SHM_CFG_LARGE : SHM_CFG_SMALL;
   localparam int       ENTRIES  = CFG.cons_entries;
+  // store entries of each build as the specification gives them
+  localparam int       SPEC_ENTRIES = (BUILD == 0) ? 8 : 4;
   localparam int       WATCHDOG = 1_000_000;
   localparam int       WAIT_MAX = 20_000;
 
@@ -176,6 +178,10 @@ module tb_store;
   int            n_requests = 0;
   int            n_enc_rows = 0;
   int            n_back_to_back = 0;
+  int            n_taken[ENTRIES];
+  int            refs_max = 0;
+  int            pins_max = 0;
+  int            look_waited = 0;
   longint        last_fill_end = -10;
 
   always_ff @(posedge clk) begin
@@ -339,6 +345,15 @@ module tb_store;
       int exp_victim;
       bit exp_ready;
 
+      // references and pins as the model counts them
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (int'(u_dut.refs_q[e]) != m_refs[e] || int'(u_dut.pins_q[e]) != m_pins[e])
+          report($sformatf("entry %0d holds %0d references and %0d pins, expected %0d and %0d", e,
+                           u_dut.refs_q[e], u_dut.pins_q[e], m_refs[e], m_pins[e]));
+        if (m_refs[e] > refs_max) refs_max = m_refs[e];
+        if (m_pins[e] > pins_max) pins_max = m_pins[e];
+      end
+
       // lookup
       exp_hit    = m_hit(look_key);
       exp_victim = m_victim();
@@ -371,6 +386,7 @@ module tb_store;
           m_req.push_back(e);
         end
         m_refs[e]++;
+        n_taken[e]++;
         m_use(e);
       end
 
@@ -465,9 +481,11 @@ module tb_store;
     look_key   = key;
     look_ring  = SHM_RING_W'($urandom_range(0, SHM_RINGS - 1));
     look_valid = 1'b1;
+    look_waited = 0;
     #1;
     while (!look_ready) begin
       @(negedge clk);
+      look_waited++;
       #1;
     end
     entry = int'(look_entry);
@@ -662,6 +680,14 @@ module tb_store;
     pool.push_back(make_key(25, 50));
     pool.push_back(f1_a11);
     pool.push_back(f1_a8);
+    pool.push_back(make_key(30, 150));
+    pool.push_back(make_key(45, 400));
+    pool.push_back(make_key(70, 864));
+    pool.push_back(make_key(90, 2000));
+    pool.push_back(make_key(16, 240));
+    pool.push_back(make_key(50, 500));
+    pool.push_back(make_key(33, 90));
+    pool.push_back(make_key(120, 3000));
     foreach (pool[i]) make_ref(pool[i]);
     $display("tb_store: BUILD=%0d, %0d entries, %0d keys", BUILD, ENTRIES, pool.size());
 
@@ -710,8 +736,8 @@ module tb_store;
     unref(e0);
     lookup(pool[2], e0);  // first key, hit
     unref(e0);
-    // order of use is now key 0, 2, 3, 1, so key 1's entry goes first and key 3's next
-    lookup(pool[6], e1);
+    // keys 0 and 2 are now the latest used, so key 1's entry goes first and key 3's next
+    lookup(pool[2+ENTRIES], e1);
     if (e1 != entries[1]) report($sformatf("miss replaced entry %0d, least recently used is %0d", e1, entries[1]));
     lookup(pool[3], e2);
     if (e2 != entries[3]) report($sformatf("miss replaced entry %0d, least recently used is %0d", e2, entries[3]));
@@ -760,7 +786,7 @@ module tb_store;
     phase("a fill pins its entry after the job's reference is dropped");
     do_reset();
     @(posedge clk);
-    // three entries held, the fourth taken by a long construction whose
+    // every entry but one held, the last taken by a long construction whose
     // fill is queued at once and whose reference is then dropped
     entries.delete();
     for (int i = 1; i < ENTRIES; i++) begin
@@ -778,7 +804,7 @@ module tb_store;
     begin
       int fills_before;
       fills_before = n_fills_done;
-      lookup(pool[9], e2);
+      lookup(pool[5+ENTRIES], e2);
       if (n_fills_done == fills_before) report("new key taken before any fill ended");
       if (e2 != e0) report($sformatf("new key took entry %0d, the first one whose fill ended is %0d", e2, e0));
     end
@@ -837,6 +863,137 @@ module tb_store;
     end
 
     // -------------------------------------------------------------------------
+    // every entry taken by a new key with no wait, and one key more waits
+    // -------------------------------------------------------------------------
+    phase($sformatf("%0d new keys held at once, and one more waits for a free entry", SPEC_ENTRIES));
+    do_reset();
+    @(posedge clk);
+    entries.delete();
+    for (int i = 0; i < SPEC_ENTRIES; i++) begin
+      lookup(pool[i], e0);
+      if (look_waited != 0)
+        report($sformatf("new key %0d of %0d waited %0d cycles", i + 1, SPEC_ENTRIES, look_waited));
+      foreach (entries[j])
+        if (entries[j] == e0) report($sformatf("new keys %0d and %0d share entry %0d", j, i, e0));
+      entries.push_back(e0);
+    end
+    foreach (entries[i]) wait_built(entries[i]);
+    begin
+      int freed;
+      freed = entries[SPEC_ENTRIES/2+1];
+      fork
+        lookup(pool[SPEC_ENTRIES], e1);
+        begin
+          repeat (40) @(posedge clk);
+          if (look_ready) report("look_ready high with every entry held");
+          unref(freed);
+        end
+      join
+      if (look_waited < 40) report($sformatf("key %0d waited only %0d cycles", SPEC_ENTRIES + 1, look_waited));
+      if (e1 != freed) report($sformatf("key %0d took entry %0d, the one given back is %0d", SPEC_ENTRIES + 1, e1, freed));
+    end
+    wait_built(e1);
+    drop_all();
+
+    // The same with no reference held, while the constructions still run.
+    // The first entry to be built is the first to free.
+    do_reset();
+    @(posedge clk);
+    entries.delete();
+    lookup(pool[1], e0);
+    entries.push_back(e0);
+    for (int i = 1; i < SPEC_ENTRIES; i++) begin
+      lookup(pool[11+i], e0);
+      entries.push_back(e0);
+    end
+    drop_all();
+    if (m_built[entries[0]]) report("first construction ended before the references were dropped");
+    lookup(pool[0], e1);
+    if (look_waited == 0) report("new key taken while every entry was under construction");
+    if (e1 != entries[0]) report($sformatf("new key took entry %0d, the first one built is %0d", e1, entries[0]));
+    for (int i = 1; i < SPEC_ENTRIES; i++)
+      if (m_built[entries[i]]) report($sformatf("construction %0d ended before the first one freed", i));
+    foreach (entries[i]) wait_built(entries[i]);
+    wait_built(e1);
+    drop_all();
+
+    // -------------------------------------------------------------------------
+    // least recently used order over every entry
+    // -------------------------------------------------------------------------
+    phase($sformatf("least recently used order over %0d entries", ENTRIES));
+    do_reset();
+    @(posedge clk);
+    entries.delete();
+    for (int i = 0; i < ENTRIES; i++) begin
+      lookup(pool[i], e0);
+      entries.push_back(e0);
+    end
+    foreach (entries[i]) wait_built(entries[i]);
+    drop_all();
+    begin
+      int order[$];
+      int evict[$];
+      for (int i = 0; i < ENTRIES; i++) order.push_back(i);
+      order.shuffle();
+      // every key used again in a random order, then the first of them once more
+      foreach (order[i]) begin
+        lookup(pool[order[i]], e0);
+        if (e0 != entries[order[i]]) report($sformatf("key %0d moved from entry %0d to %0d", order[i], entries[order[i]], e0));
+        unref(e0);
+      end
+      lookup(pool[order[0]], e0);
+      unref(e0);
+      for (int i = 1; i < ENTRIES; i++) evict.push_back(entries[order[i]]);
+      evict.push_back(entries[order[0]]);
+      foreach (evict[i]) begin
+        lookup(pool[ENTRIES+i], e1);
+        if (e1 != evict[i]) report($sformatf("new key %0d replaced entry %0d, least recently used is %0d", i, e1, evict[i]));
+        unref(e1);
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) wait_built(e);
+
+    // -------------------------------------------------------------------------
+    // references and pins of two entries that differ in the top entry bit
+    // -------------------------------------------------------------------------
+    phase("references and pins of two entries that differ in the top entry bit");
+    do_reset();
+    @(posedge clk);
+    entries.delete();
+    for (int i = 0; i < ENTRIES; i++) begin
+      lookup(pool[i], e0);
+      entries.push_back(e0);
+    end
+    foreach (entries[i]) wait_built(entries[i]);
+    begin
+      int top_key;
+      int low_key;
+      int top;
+      int low;
+      top     = ENTRIES - 1;
+      low     = ENTRIES / 2 - 1;
+      top_key = -1;
+      low_key = -1;
+      foreach (entries[i]) begin
+        if (entries[i] == top) top_key = i;
+        if (entries[i] == low) low_key = i;
+      end
+      // only the two entries stay held, so that the others are free
+      for (int e = 0; e < ENTRIES; e++) if (e != top && e != low) unref(e);
+      // every reference the count holds on the top entry, four on the low one
+      for (int i = 1; i < (1 << $bits(u_dut.refs_q[0])) - 1; i++) lookup(pool[top_key], e0);
+      for (int i = 1; i < 4; i++) lookup(pool[low_key], e0);
+      if (u_dut.refs_q[top] != '1) report($sformatf("top entry holds %0d references", u_dut.refs_q[top]));
+      unref(top, low, top, low);
+      unref(low, top, top, top);
+      // fills back to back, alternating between the two and then on the top entry alone
+      for (int i = 0; i < 4; i++) push_fill((i % 2 == 0) ? top : low, random_to());
+      for (int i = 0; i < 10; i++) push_fill(top, random_to());
+      wait_fills();
+    end
+    drop_all();
+
+    // -------------------------------------------------------------------------
     // random traffic with encode constructions beside it
     // -------------------------------------------------------------------------
     phase("random traffic with encode constructions beside it");
@@ -893,6 +1050,7 @@ module tb_store;
 
     $display("Lookups: %0d hits (%0d during construction), %0d misses, %0d cycles stalled (%0d with a pinned entry)",
              n_hits, n_hits_building, n_misses, n_stalls, n_pin_stalls);
+    $display("Counts: at most %0d references and %0d pins on one entry", refs_max, pins_max);
     $display("Fills: %0d replayed (%0d to both engines, %0d back to back), %0d double unrefs (%0d cycles with four), %0d encode rows ignored",
              n_fills_done, n_two_targets, n_back_to_back, n_same_unrefs, n_four_unrefs, n_enc_rows);
     if (n_hits_building == 0) report("coverage: no hit during construction");
@@ -902,6 +1060,9 @@ module tb_store;
     if (n_enc_rows == 0) report("coverage: no encode rows beside the store");
     if (n_back_to_back == 0) report("coverage: no fill followed another without a gap");
     if (CFG.num_engines > 1 && n_two_targets == 0) report("coverage: no fill to two engines");
+    for (int e = 0; e < ENTRIES; e++)
+      if (n_taken[e] == 0) report($sformatf("coverage: entry %0d never taken", e));
+    if (refs_max != (1 << $bits(u_dut.refs_q[0])) - 1) report("coverage: no entry held every reference its count holds");
 
     if (errors != 0) begin
       $display("FAIL %0d mismatches", errors);

@@ -1301,6 +1301,7 @@ module tb_search;
 
   rbuf_t               rbufs                          [ $];
   int                  rrec_buffers = CFG.llr_buffers;
+  int                  rrec_buffers_min = 0;
   bit                  rrec_loose = 1;
   bit                  rrec_hold = 0;
   bit                  rrec_steady = 0;
@@ -1838,7 +1839,8 @@ module tb_search;
         end
       end
 
-      rr_ready <= !rrec_hold && !gate_waiting && rrec_quota != 0 && (rbufs.size() < rrec_buffers)
+      rr_ready <= !rrec_hold && !gate_waiting && rrec_quota != 0
+          && (rbufs.size() < rrec_buffers || rbufs.size() < rrec_buffers_min)
           && ($urandom_range(0, 3) != 0 || rrec_steady);
       rb_ready <= !bind_hold && bind_quota != 0 && ($urandom_range(0, 4) != 0);
 
@@ -3798,23 +3800,29 @@ module tb_search;
     return n;
   endfunction
 
-  // Five jobs of five new keys, none of which may start. Four take the four
-  // entries, and the fifth waits in the lookup until the first job starts.
+  // One job more than the store has entries, each of a new key, and none of
+  // them may start. The first jobs take every entry, and the last waits in
+  // the lookup until the first job starts. Rate recovery is given a buffer
+  // for every job, because in the large build it holds a job's buffer until
+  // the job starts, and the unit itself bounds only the jobs that wait for a
+  // slot.
   task automatic full_store_case();
+    localparam int Jobs = CFG.cons_entries + 1;
     set_c        s;
     longint      start;
     longint      release_at;
     int          stalls_before;
     int          looked_before;
-    logic [53:0] keys[5];
-    s = sized_set(5);
-    for (int j = 0; j < 5; j++) begin
+    logic [53:0] keys[Jobs];
+    s = sized_set(Jobs);
+    for (int j = 0; j < Jobs; j++) begin
       s.e[j]  = 14'(StoreE + 10 + 2 * j);
       keys[j] = key_of(s.addr[j], s.e[j], s.desc.size_a[0]);
       start_after[keys[j]] = longint'(1) << 60;
     end
     stalls_before = look_stalls;
     looked_before = lookups;
+    rrec_buffers_min = Jobs;
     commit_set(s);
     start = cycle;
     while (lookups - looked_before < CFG.cons_entries && cycle - start < CaseWait) @(posedge clk);
@@ -3822,13 +3830,14 @@ module tb_search;
     if (lookups - looked_before != CFG.cons_entries)
       error($sformatf("full store: %0d lookups with every entry held", lookups - looked_before));
     if (look_stalls - stalls_before < 50)
-      error($sformatf("full store: the fifth lookup waited %0d cycles", look_stalls - stalls_before));
+      error($sformatf("full store: the last lookup waited %0d cycles", look_stalls - stalls_before));
     release_at = cycle;
     foreach (keys[j]) start_after.delete(keys[j]);
     start = cycle;
-    while (lookups - looked_before < 5 && cycle - start < CaseWait) @(posedge clk);
-    if (lookups - looked_before != 5 || starts_since(release_at) == 0)
-      error("full store: the fifth lookup was not taken after a start");
+    while (lookups - looked_before < Jobs && cycle - start < CaseWait) @(posedge clk);
+    if (lookups - looked_before != Jobs || starts_since(release_at) == 0)
+      error("full store: the last lookup was not taken after a start");
+    rrec_buffers_min = 0;
     wait_idle();
     store_cases++;
   endtask

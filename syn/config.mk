@@ -49,12 +49,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # =============================================================================
 
-# The store is four register files and a few thousand cells, so its core is
-# sized for two macros a column rather than for its cells.
+# The store is eight register files and a few thousand cells, so its core is
+# sized for four macros a column rather than for its cells, twice as high as
+# it is wide.
 ifeq ($(SHM_LAYOUT),store)
-export CORE_UTILIZATION ?= 20
+export CORE_UTILIZATION  ?= 20
+export CORE_ASPECT_RATIO ?= 2
 else
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION  ?= 40
 endif
 export PLACE_DENSITY    ?= 0.60
 

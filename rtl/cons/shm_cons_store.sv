@@ -77,6 +77,8 @@ module shm_cons_store
   logic [Entries-1:0]              victim;
   logic [Entries-1:0]              chosen;
   logic                            look_hit;
+  entry_t                          hit_entry;
+  entry_t                          victim_entry;
   logic                            take;
   logic                            alloc;
 
@@ -114,12 +116,17 @@ module shm_cons_store
   assign take         = look_valid_i && look_ready_o;
   assign alloc        = take && !look_hit;
 
+  // entry numbers, encoded beside the hit so that only the select follows it
   always_comb begin
-    look_entry_o = '0;
+    hit_entry    = '0;
+    victim_entry = '0;
     for (int e = 0; e < Entries; e++) begin
-      if (chosen[e]) look_entry_o |= entry_t'(e);
+      if (hit[e]) hit_entry |= entry_t'(e);
+      if (victim[e]) victim_entry |= entry_t'(e);
     end
   end
+
+  assign look_entry_o = look_hit ? hit_entry : victim_entry;
 
   // ===========================================================================
   // References, pins and ages

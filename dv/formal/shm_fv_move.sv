@@ -64,7 +64,7 @@ module shm_fv_move
   // shortest predicted rest of a decode that a waiting job leaves behind
   localparam int unsigned MoveMin = 128;
   localparam int unsigned Tags    = 1 << SHM_WIN_W;
-  localparam int unsigned Entries = 1 << SHM_ENTRY_W;
+  localparam int unsigned Entries = CFG.cons_entries;
   // fills that the store's queue holds
   localparam int unsigned FillDepth = 4;
 
@@ -170,8 +170,8 @@ module shm_fv_move
   // ===========================================================================
 
   // The store queues up to four fills and ends the oldest one when
-  // fill_end_i says so. A lookup may return any entry, and the model counts
-  // the references of each.
+  // fill_end_i says so. A lookup may return any of the store's entries, and
+  // the model counts the references of each.
   logic [2:0] fills_q;
   logic [3:0] refs_q [Entries];
 
@@ -431,6 +431,7 @@ module shm_fv_move
     if (pick_valid_i) assume (!abort_i[SHM_RING_SEARCH]);
     if (pick_take) assume (!in_use[pick_tag_i]);
     if (pbch_ready) assume (!in_use[pbch_tag_i]);
+    if (look_valid && look_ready_i) assume (32'(look_entry_i) < Entries);
     for (int r = 0; r < 2; r++) begin
       if (abort_q[r] && !abort_i[r]) assume (!ring_left[r]);
     end

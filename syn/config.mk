@@ -50,11 +50,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # =============================================================================
 
 # The store is eight register files and a few thousand cells, so its core is
-# sized for four macros a column rather than for its cells, twice as high as
-# it is wide.
+# sized for four macros a column rather than for its cells, 1.8 times as high
+# as it is wide. At 2.0 the router left spacing faults between vias on
+# neighbouring pins at the edge of the right column.
 ifeq ($(SHM_LAYOUT),store)
 export CORE_UTILIZATION  ?= 20
-export CORE_ASPECT_RATIO ?= 2
+export CORE_ASPECT_RATIO ?= 1.8
 else
 export CORE_UTILIZATION  ?= 40
 endif

@@ -399,8 +399,8 @@ module tb_store;
       if (unref_valid == 4'b1111) n_four_unrefs++;
       for (int i = 0; i < 4; i++) begin
         if (unref_valid[i]) begin
-          if (m_refs[unref_entry[i]] == 0) report($sformatf("testbench dropped a reference of entry %0d it does not hold", unref_entry[i]));
-          m_refs[unref_entry[i]]--;
+          if (m_refs[int'(unref_entry[i])] == 0) report($sformatf("testbench dropped a reference of entry %0d it does not hold", unref_entry[i]));
+          m_refs[int'(unref_entry[i])]--;
         end
       end
 
@@ -408,7 +408,7 @@ module tb_store;
       if (fill_valid && fill_ready) begin
         fill_exp_t f;
         f.entry = int'(fill.entry);
-        f.key   = m_key[fill.entry];
+        f.key   = m_key[f.entry];
         f.to    = '{engine: int'(fill.engine), slot: fill.slot};
         if (!m_valid[f.entry]) report($sformatf("testbench filled from empty entry %0d", f.entry));
         m_pins[f.entry]++;
@@ -439,7 +439,7 @@ module tb_store;
 
       // rows into the store
       if (cons_wr_valid && cons_wr.encode) n_enc_rows++;
-      if (cons_wr_valid && !cons_wr.encode && cons_wr.last) m_built[cons_wr.entry] = 1'b1;
+      if (cons_wr_valid && !cons_wr.encode && cons_wr.last) m_built[int'(cons_wr.entry)] = 1'b1;
 
       // rows out of the store
       if (wr_valid) begin

@@ -1096,6 +1096,7 @@ module tb_search;
   int                              aborted_taken = 0;
   bit                              abort_on_result = 0;
   bit                              abort_from_result = 0;
+  bit                              abort_late = 0;
   bit                              abort_cmd             [ 2] = '{0, 0};
 
   // The engine model sees an abort after a random delay of 0 to 3 cycles, so
@@ -2090,6 +2091,7 @@ module tb_search;
         if (!abort[r]) begin
           abort_age[r]   = 0;
           abort_delay[r] = $urandom_range(0, 3);
+          if (abort_late) abort_delay[r] = 3;
         end else begin
           abort_age[r]++;
         end
@@ -3842,6 +3844,49 @@ module tb_search;
     store_cases++;
   endtask
 
+  // a decode of ring r, with room for its result, that ends at the given cycle
+  function automatic bit decode_ends_at(int r, longint at);
+    for (int g = 0; g < NE; g++) begin
+      if (eng_decoding[g] && !res_valid[g] && int'(eng_job[g][eng_slot[g]].ring) == r
+          && eng_ready[g][eng_slot[g]] == at)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // A decode of ring 0 ends after the ring's abort has risen and before the
+  // engine sees it. The abort rounds meet this only by chance, so the abort
+  // is raised two cycles ahead of a decode's end, with the engine seeing it
+  // three edges after its rise.
+  task automatic late_result_case();
+    longint start;
+    int     results_before;
+    int     victim;
+    results_before = late_results;
+    for (int i = 0; i < 3; i++) busy_set();
+    start = cycle;
+    while (!decode_ends_at(0, cycle + 2) && cycle - start < 40000) @(posedge clk);
+    if (!decode_ends_at(0, cycle + 2)) error("late result: no decode of ring 0 was about to end");
+    victim       = cpl_count;
+    abort_late   = 1;
+    abort_cmd[0] = 1;
+    @(posedge clk);
+    start = cycle;
+    while (!(quiet[0] >= 4 && eng_sees[0] && engine_quiet(0))) begin
+      if (cycle - start > 20000) begin
+        error("late result: the abort never went quiet");
+        break;
+      end
+      @(posedge clk);
+    end
+    abort_cmd[0] = 0;
+    abort_late   = 0;
+    repeat (2) @(posedge clk);
+    if (victim < sets.size()) repeat_set(victim);
+    if (late_results == results_before) error("late result: no result came between the abort and its sight");
+    wait (cpl_count == sets.size() && pbch_cpl_count == pbchs.size());
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -3930,6 +3975,9 @@ module tb_search;
     end else begin
       wait_beside_case();
     end
+
+    // last, so that the random traffic above is unchanged
+    late_result_case();
 
     if (overlap == 0) error("no set was accepted while another was open");
     foreach (status_count[st]) $display("  status 0x%02h: %0d sets", st, status_count[st]);

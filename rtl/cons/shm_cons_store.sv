@@ -644,7 +644,7 @@ module shm_cons_store
   ages_order :
   assert property (@(posedge clk) disable iff (!rst_ni) ages_distinct && ages_in_range);
 
-  victim_oldest_free :
+  victim_one_entry :
   assert property (@(posedge clk) disable iff (!rst_ni) look_ready_o |-> $onehot(victim));
 `endif
 

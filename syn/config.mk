@@ -59,7 +59,7 @@ export CORE_ASPECT_RATIO ?= 1.8
 else
 export CORE_UTILIZATION  ?= 40
 endif
-export PLACE_DENSITY    ?= 0.60
+export PLACE_DENSITY     ?= 0.60
 
 # =============================================================================
 # Timing repair

@@ -1096,6 +1096,7 @@ module tb_search;
   int                              aborted_taken = 0;
   bit                              abort_on_result = 0;
   bit                              abort_from_result = 0;
+  bit                              abort_late = 0;
   bit                              abort_cmd             [ 2] = '{0, 0};
 
   // The engine model sees an abort after a random delay of 0 to 3 cycles, so
@@ -1301,6 +1302,7 @@ module tb_search;
 
   rbuf_t               rbufs                          [ $];
   int                  rrec_buffers = CFG.llr_buffers;
+  int                  rrec_buffers_min = 0;
   bit                  rrec_loose = 1;
   bit                  rrec_hold = 0;
   bit                  rrec_steady = 0;
@@ -1838,7 +1840,8 @@ module tb_search;
         end
       end
 
-      rr_ready <= !rrec_hold && !gate_waiting && rrec_quota != 0 && (rbufs.size() < rrec_buffers)
+      rr_ready <= !rrec_hold && !gate_waiting && rrec_quota != 0
+          && (rbufs.size() < rrec_buffers || rbufs.size() < rrec_buffers_min)
           && ($urandom_range(0, 3) != 0 || rrec_steady);
       rb_ready <= !bind_hold && bind_quota != 0 && ($urandom_range(0, 4) != 0);
 
@@ -2088,6 +2091,7 @@ module tb_search;
         if (!abort[r]) begin
           abort_age[r]   = 0;
           abort_delay[r] = $urandom_range(0, 3);
+          if (abort_late) abort_delay[r] = 3;
         end else begin
           abort_age[r]++;
         end
@@ -3798,23 +3802,29 @@ module tb_search;
     return n;
   endfunction
 
-  // Five jobs of five new keys, none of which may start. Four take the four
-  // entries, and the fifth waits in the lookup until the first job starts.
+  // One job more than the store has entries, each of a new key, and none of
+  // them may start. The first jobs take every entry, and the last waits in
+  // the lookup until the first job starts. Rate recovery is given a buffer
+  // for every job, because in the large build it holds a job's buffer until
+  // the job starts, and the unit itself bounds only the jobs that wait for a
+  // slot.
   task automatic full_store_case();
+    localparam int Jobs = CFG.cons_entries + 1;
     set_c        s;
     longint      start;
     longint      release_at;
     int          stalls_before;
     int          looked_before;
-    logic [53:0] keys[5];
-    s = sized_set(5);
-    for (int j = 0; j < 5; j++) begin
+    logic [53:0] keys[Jobs];
+    s = sized_set(Jobs);
+    for (int j = 0; j < Jobs; j++) begin
       s.e[j]  = 14'(StoreE + 10 + 2 * j);
       keys[j] = key_of(s.addr[j], s.e[j], s.desc.size_a[0]);
       start_after[keys[j]] = longint'(1) << 60;
     end
     stalls_before = look_stalls;
     looked_before = lookups;
+    rrec_buffers_min = Jobs;
     commit_set(s);
     start = cycle;
     while (lookups - looked_before < CFG.cons_entries && cycle - start < CaseWait) @(posedge clk);
@@ -3822,15 +3832,59 @@ module tb_search;
     if (lookups - looked_before != CFG.cons_entries)
       error($sformatf("full store: %0d lookups with every entry held", lookups - looked_before));
     if (look_stalls - stalls_before < 50)
-      error($sformatf("full store: the fifth lookup waited %0d cycles", look_stalls - stalls_before));
+      error($sformatf("full store: the last lookup waited %0d cycles", look_stalls - stalls_before));
     release_at = cycle;
     foreach (keys[j]) start_after.delete(keys[j]);
     start = cycle;
-    while (lookups - looked_before < 5 && cycle - start < CaseWait) @(posedge clk);
-    if (lookups - looked_before != 5 || starts_since(release_at) == 0)
-      error("full store: the fifth lookup was not taken after a start");
+    while (lookups - looked_before < Jobs && cycle - start < CaseWait) @(posedge clk);
+    if (lookups - looked_before != Jobs || starts_since(release_at) == 0)
+      error("full store: the last lookup was not taken after a start");
+    rrec_buffers_min = 0;
     wait_idle();
     store_cases++;
+  endtask
+
+  // a decode of ring r, with room for its result, that ends at the given cycle
+  function automatic bit decode_ends_at(int r, longint at);
+    for (int g = 0; g < NE; g++) begin
+      if (eng_decoding[g] && !res_valid[g] && int'(eng_job[g][eng_slot[g]].ring) == r
+          && eng_ready[g][eng_slot[g]] == at)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // A decode of ring 0 ends after the ring's abort has risen and before the
+  // engine sees it. The abort rounds meet this only by chance, so the abort
+  // is raised two cycles ahead of a decode's end, with the engine seeing it
+  // three edges after its rise.
+  task automatic late_result_case();
+    longint start;
+    int     results_before;
+    int     victim;
+    results_before = late_results;
+    for (int i = 0; i < 3; i++) busy_set();
+    start = cycle;
+    while (!decode_ends_at(0, cycle + 2) && cycle - start < 40000) @(posedge clk);
+    if (!decode_ends_at(0, cycle + 2)) error("late result: no decode of ring 0 was about to end");
+    victim       = cpl_count;
+    abort_late   = 1;
+    abort_cmd[0] = 1;
+    @(posedge clk);
+    start = cycle;
+    while (!(quiet[0] >= 4 && eng_sees[0] && engine_quiet(0))) begin
+      if (cycle - start > 20000) begin
+        error("late result: the abort never went quiet");
+        break;
+      end
+      @(posedge clk);
+    end
+    abort_cmd[0] = 0;
+    abort_late   = 0;
+    repeat (2) @(posedge clk);
+    if (victim < sets.size()) repeat_set(victim);
+    if (late_results == results_before) error("late result: no result came between the abort and its sight");
+    wait (cpl_count == sets.size() && pbch_cpl_count == pbchs.size());
   endtask
 
   // ===========================================================================
@@ -3921,6 +3975,9 @@ module tb_search;
     end else begin
       wait_beside_case();
     end
+
+    // last, so that the random traffic above is unchanged
+    late_result_case();
 
     if (overlap == 0) error("no set was accepted while another was open");
     foreach (status_count[st]) $display("  status 0x%02h: %0d sets", st, status_count[st]);

@@ -102,6 +102,8 @@ module shm_scl
   logic                         done;
   logic                         early;
   logic                         hold_full;
+  logic                         hold_spare;
+  logic                         end_room;
   logic                         start_q;
   logic         [SHM_SLOTS-1:0] taken_q;
   logic                         pick;
@@ -130,18 +132,26 @@ module shm_scl
   assign kill     = slot_ready & aborted;
   assign stop     = kill[active_slot_q];
 
-  // A loaded job beside the decode may leave for the other engine. The
-  // engine starts nothing while it decodes, so the job cannot start in the
-  // cycle in which it leaves.
+  // A loaded job beside the decode may leave for the other engine. In the
+  // last cycle of the decode it is taken for the next start instead, so it
+  // never both starts and leaves.
   logic wait_slot;
   logic movable;
   logic moved_q;
 
   assign wait_slot = !active_slot_q;
-  assign movable   = busy && !stop && eligible[wait_slot];
+  assign movable   = busy && !done && !stop && eligible[wait_slot];
 
-  // The older slot goes first when both are ready. A job starts only while
-  // the result buffer has room for its result.
+  // The result of the ending decode goes into the buffer in the same cycle,
+  // so a start taken beside it needs room for two.
+  assign end_room  = stop ? !hold_full : hold_spare;
+
+  // An idle engine takes the older slot first when both are ready. In the
+  // last cycle of a decode the waiting slot is taken, unless its LLR read
+  // failed, because its error result would meet the decode's own. A stopped
+  // decode may leave operations in the pipelines, so the next job waits for
+  // the engine to go idle. A job starts only while the result buffer has
+  // room for its result.
   always_comb begin
     pick      = 1'b0;
     pick_slot = older_q;
@@ -152,6 +162,9 @@ module shm_scl
         pick      = 1'b1;
         pick_slot = !older_q;
       end
+    end else if (done && end_room && eligible[wait_slot] && !llr_err[wait_slot]) begin
+      pick      = 1'b1;
+      pick_slot = wait_slot;
     end
   end
 
@@ -586,6 +599,7 @@ module shm_scl
       .push_ring_i(llr_fail ? slot_job[pick_slot].ring : job.ring),
       .push_data_i(result),
       .full_o     (hold_full),
+      .spare_o    (hold_spare),
       .abort_i    (abort_i),
       .out_valid_o(res_valid_o),
       .out_ready_i(res_ready_i),
@@ -641,7 +655,16 @@ module shm_scl
   assert property (@(posedge clk) disable iff (!rst_ni) busy |-> occupied[active_slot_q]);
 
   single_start :
-  assert property (@(posedge clk) disable iff (!rst_ni) start_q |-> !busy);
+  assert property (@(posedge clk) disable iff (!rst_ni) start_q |-> !busy && !$past(start_q));
+
+  // a job loaded beside an ending decode is taken in the next cycle
+  start_after_end :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      done && slot_ready[wait_slot] && !aborted[wait_slot] && !llr_err[wait_slot] && end_room
+      |=> start_q && active_slot_q == !$past(active_slot_q));
+
+  taken_decode_begins :
+  assert property (@(posedge clk) disable iff (!rst_ni) start_q && !stop |=> busy);
 
   dispatch_to_free_slot :
   assert property (@(posedge clk) disable iff (!rst_ni) job_valid_i |-> job_ready_o);
@@ -659,6 +682,13 @@ module shm_scl
 
   move_of_movable :
   assert property (@(posedge clk) disable iff (!rst_ni) move_valid_i |-> movable);
+
+  // a job is either taken for a start or moved, never both
+  move_not_picked :
+  assert property (@(posedge clk) disable iff (!rst_ni) move_valid_i |-> !pick);
+
+  no_move_at_end :
+  assert property (@(posedge clk) disable iff (!rst_ni) done |-> !movable);
 
   // a job that left is never started here
   moved_not_started :

@@ -450,8 +450,11 @@ module shm_scl_ctrl
   apply_has_selection :
   assert property (@(posedge clk) disable iff (!rst_ni) apply_o |-> sel_valid_i);
 
+  // A start follows an idle cycle or the last cycle of a decode. A stopped
+  // decode may still have operations in the pipeline, so none follows it.
   start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_ni) start_i |-> state_q == StIdle);
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      start_i |-> state_q == StIdle && ($past(state_q == StIdle) || $past(done_o)));
 
   leaf_has_roles :
   assert property (@(posedge clk) disable iff (!rst_ni)

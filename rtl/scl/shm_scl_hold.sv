@@ -14,6 +14,7 @@ module shm_scl_hold
     input  logic            [SHM_RING_W-1:0] push_ring_i,
     input  shm_dec_result_t                  push_data_i,
     output logic                             full_o,
+    output logic                             spare_o,
     input  logic            [ SHM_RINGS-1:0] abort_i,
     output logic                             out_valid_o,
     input  logic                             out_ready_i,
@@ -51,6 +52,9 @@ module shm_scl_hold
   assign out_valid_o = valid_q[0];
   assign pop         = out_valid_o && out_ready_i;
   assign full_o      = valid_q[DEPTH-1];
+
+  // room for two more results, counting a result taken in this cycle
+  assign spare_o     = !valid_q[DEPTH-2] || (pop && !valid_q[DEPTH-1]);
 
   // entries close up behind a taken head
   always_comb begin

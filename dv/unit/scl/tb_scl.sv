@@ -288,6 +288,7 @@ module tb_scl;
   bit      slot_waits[SHM_SLOTS];
   bit      cons_done[SHM_SLOTS];
   bit      llr_done[SHM_SLOTS];
+  bit      slot_llr_err[SHM_SLOTS];
   int      active_slot;
   bit      started_tags[int];
   bit      move_q;
@@ -301,6 +302,19 @@ module tb_scl;
   int      loading_beside;
   int      kill_beside;
   int      stop_beside;
+  int      busy_cycles[int];  // by tag, cycles with the job in decode
+
+  // Whether a decode went on is known one cycle later, so the movable flag
+  // and the start after a decode's end are checked a cycle behind.
+  bit      active_q;
+  bit      stopped_q;
+  bit      movable_base_q;
+  bit      movable_seen_q;
+  bit      take_expected_q;
+  bit      pop_q;
+  int      held;  // results in the result buffer
+  int      end_starts;
+  int      end_waits;
 
   function automatic void clear_status();
     for (int s = 0; s < SHM_SLOTS; s++) begin
@@ -308,9 +322,16 @@ module tb_scl;
       cons_done[s]  = 1'b0;
       llr_done[s]   = 1'b0;
     end
-    active_slot = 0;
-    move_q      = 1'b0;
-    movable_q   = 1'b0;
+    active_slot     = 0;
+    move_q          = 1'b0;
+    movable_q       = 1'b0;
+    active_q        = 1'b0;
+    stopped_q       = 1'b0;
+    movable_base_q  = 1'b0;
+    movable_seen_q  = 1'b0;
+    take_expected_q = 1'b0;
+    pop_q           = 1'b0;
+    held            = 0;
   endfunction
 
   // Called on each clock edge ahead of the result check, so that the start
@@ -319,7 +340,40 @@ module tb_scl;
     int wait_slot;
     bit loaded;
     bit expected;
+    bit ended;
+    bit llr_err_taken;
     int tag;
+
+    // A decode ends in the last cycle in which it is active. The job beside
+    // it could not move then, and it is taken in the next cycle when it is
+    // loaded, its ring is not aborting, its LLR read did not fail and the
+    // result buffer keeps room for one more beside the ending result. After
+    // a stop the engine may take the job then or a cycle later.
+    ended = active_q && !status.active;
+    if (movable_seen_q != (movable_base_q && status.active)) begin
+      errors++;
+      $display("  %0d: movable %0d in the cycle before, expected %0d", cycle, movable_seen_q,
+               movable_base_q && status.active);
+    end
+    movable_cycles += int'(movable_base_q && status.active);
+    if (ended && !stopped_q && (status.taken != '0) != take_expected_q) begin
+      errors++;
+      $display("  %0d: taken %b after the end of a decode, a start expected %0d", cycle, status.taken,
+               take_expected_q);
+    end
+    if (ended && !stopped_q && take_expected_q) end_starts++;
+    if (ended && !stopped_q && !take_expected_q && slot_waits[1-active_slot]) end_waits++;
+
+    // results held, from the pushes and the handshakes of the cycle before
+    llr_err_taken = 1'b0;
+    for (int s = 0; s < SHM_SLOTS; s++) begin
+      if (status.taken[s] && slot_waits[s] && slot_llr_err[s]) llr_err_taken = 1'b1;
+    end
+    held = held + int'(ended && !stopped_q) + int'(llr_err_taken) - int'(pop_q);
+    if (held > 2 || held < 0 || res_valid != (held != 0)) begin
+      errors++;
+      $display("  %0d: %0d results counted in the buffer, offered %0d", cycle, held, res_valid);
+    end
 
     // the job the engine took last cycle, one slot at most
     if (!$onehot0(status.taken)) begin
@@ -364,22 +418,33 @@ module tb_scl;
       $display("  %0d: remaining %0d with no decode running", cycle, status.remaining);
     end
 
-    // A job can move while the engine decodes a job that is not stopping,
-    // and waits loaded in the other slot with its ring not aborting.
+    // A job can move while the engine decodes a job that is neither
+    // stopping nor in its last cycle, and waits loaded in the other slot
+    // with its ring not aborting.
     wait_slot = 1 - active_slot;
     loaded    = slot_waits[wait_slot] && cons_done[wait_slot] && llr_done[wait_slot];
     expected  = status.active && !abort[slot_ring[active_slot]] && loaded && !abort[slot_ring[wait_slot]];
-    if (status.movable != expected || (expected && status.wait_slot != 1'(wait_slot))) begin
+    if ((status.movable && !expected) || (status.movable && status.wait_slot != 1'(wait_slot))) begin
       errors++;
       $display("  %0d: movable %0d wait slot %0d, expected %0d wait slot %0d", cycle, status.movable,
                status.wait_slot, expected, wait_slot);
     end
-    movable_cycles += int'(expected);
     if (status.active && slot_waits[wait_slot] && !(cons_done[wait_slot] && llr_done[wait_slot]))
       loading_beside++;
     if (status.active && loaded && abort[slot_ring[wait_slot]]) kill_beside++;
     if (status.active && loaded && abort[slot_ring[active_slot]]) stop_beside++;
-    movable_q = status.movable;
+    if (status.active) begin
+      tag = slot_tag[active_slot];
+      busy_cycles[tag] = busy_cycles.exists(tag) ? busy_cycles[tag] + 1 : 1;
+    end
+    movable_q       = status.movable;
+    movable_base_q  = expected;
+    movable_seen_q  = status.movable;
+    active_q        = status.active;
+    stopped_q       = abort[slot_ring[active_slot]];
+    pop_q           = res_valid && res_ready;
+    take_expected_q = loaded && !abort[slot_ring[wait_slot]] && !slot_llr_err[wait_slot]
+                      && held - int'(pop_q) == 0;
 
     // the job that moved leaves the testbench, it never returns here
     move_q = move_valid;
@@ -402,10 +467,15 @@ module tb_scl;
       slot_waits[job.slot] = 1'b1;
       cons_done[job.slot]  = 1'b0;
       llr_done[job.slot]   = 1'b0;
+      slot_llr_err[job.slot] = 1'b0;
       started_tags.delete(tag);
+      busy_cycles.delete(tag);
     end
     if (cons_valid && cons.last) cons_done[cons.slot] = 1'b1;
-    if (llr_valid && llr.last) llr_done[llr.slot] = 1'b1;
+    if (llr_valid && llr.last) begin
+      llr_done[llr.slot]     = 1'b1;
+      slot_llr_err[llr.slot] = llr.err;
+    end
   endtask
 
   // ===========================================================================
@@ -582,6 +652,18 @@ module tb_scl;
       wrong_sign_found += scl_exp_correct(f.id);
       wrong_sign_found_alt += scl_alt_correct(f.id);
     end
+
+    // the reported count is that of the cycles spent in decode
+    if (!f.llr_err) begin
+      int seen;
+      seen = busy_cycles.exists(int'(r.tag)) ? busy_cycles[int'(r.tag)] : 0;
+      if (seen > (1 << SHM_CYC_W) - 1) seen = (1 << SHM_CYC_W) - 1;
+      if (int'(r.cycles) != seen) begin
+        errors++;
+        $display("  %s: %0d cycles reported, %0d cycles seen in decode", f.name, r.cycles, seen);
+      end
+    end
+    busy_cycles.delete(int'(r.tag));
 
     if (f.name == "target") begin
       target_cycles[f.fast_dis]    = int'(r.cycles);
@@ -854,7 +936,7 @@ module tb_scl;
     end
   endtask
 
-  task automatic send_llrs(input int id, input bit slot, input bit err);
+  task automatic send_llrs(input int id, input bit slot, input bit err, input bit last_at_end = 1'b0);
     int                                     rows = (1 << scl_n_log(id)) / 16;
     logic [SHM_ROW_LLRS-1:0][SHM_LLR_W-1:0] values[$];
     logic [SHM_ROW_LLRS-1:0][SHM_LLR_W-1:0] row;
@@ -865,6 +947,9 @@ module tb_scl;
     end
     for (int r = 0; r < rows; r++) begin
       @(negedge clk);
+      if (last_at_end && r == rows - 1) begin
+        while (!u_dut.done) @(negedge clk);
+      end
       llr        = '0;
       llr.engine = '0;
       llr.slot   = slot;
@@ -1119,10 +1204,10 @@ module tb_scl;
   // Raises abort of a ring, as the register unit does, and keeps it high for
   // at least four cycles and until the engine shows the ring quiet. Returns
   // the cycles from the rise to the last busy cycle.
-  task automatic abort_ring(input int ring, output int quiet_after);
+  task automatic abort_ring(input int ring, output int quiet_after, input bit now = 1'b0);
     int doomed[$];
     int count;
-    @(negedge clk);
+    if (!now) @(negedge clk);
     foreach (in_flight[t]) if (in_flight[t].ring == ring) doomed.push_back(t);
     foreach (doomed[i]) begin
       killed_tags[doomed[i]] = 1'b1;
@@ -1782,7 +1867,6 @@ module tb_scl;
   endtask
 
   task automatic move_tests();
-    int guard;
     int quiet;
     int moves_before;
     int slot;
@@ -1830,26 +1914,13 @@ module tb_scl;
     hold_ready_low = 1'b0;
     wait_idle();
 
-    // in the cycle in which the decode beside ends, after which the engine
-    // stays idle
+    // In the cycle in which the decode beside ends the job cannot move. It
+    // starts here in the next cycle instead.
     decode_and_wait("move_at_end", SHM_RING_SEARCH, SHM_RING_PBCH, 1'b0, 'h0D30);
+    slot = last_slot;
     wait_movable("move_at_end", 200);
-    guard = 0;
-    while (!u_dut.done && guard < JOB_TIMEOUT) begin
-      @(negedge clk);
-      #3;
-      guard++;
-    end
-    if (!status.movable) begin
-      errors++;
-      $display("  move_at_end: the waiting job cannot move as the decode ends");
-    end
-    move_now();
-    repeat (8) @(negedge clk);
-    if (status.active || status.slot_free != 2'b11) begin
-      errors++;
-      $display("  move_at_end: decoding %0d, slots free %b after the move", status.active, status.slot_free);
-    end
+    wait_end("move_at_end");
+    check_after_end("move_at_end", slot, 1, 1'b1);
     wait_idle();
 
     // An abort of the waiting job's ring, then of the decoding job's ring,
@@ -1872,7 +1943,7 @@ module tb_scl;
     end
     wait_idle();
 
-    if (moves - moves_before != 6 || loading_beside == 0 || kill_beside == 0 || stop_beside == 0) begin
+    if (moves - moves_before != 5 || loading_beside == 0 || kill_beside == 0 || stop_beside == 0) begin
       errors++;
       $display("  moves: %0d moves, %0d cycles loading, %0d killed and %0d stopping beside a decode",
                moves - moves_before, loading_beside, kill_beside, stop_beside);
@@ -1899,6 +1970,180 @@ module tb_scl;
       end
     end
   end
+
+  // ===========================================================================
+  // Start after a decode ends
+  // ===========================================================================
+
+  // returns in the last cycle of a decode, before the clock edge
+  task automatic wait_end(input string name);
+    int guard = 0;
+    @(negedge clk);
+    while (!u_dut.done && guard < JOB_TIMEOUT) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!u_dut.done) begin
+      errors++;
+      $display("  %s: no decode ended", name);
+    end
+  endtask
+
+  // Called in the last cycle of a decode. The job in the slot is taken
+  // delay cycles later, or not within four cycles for a delay of 0, and
+  // decodes from the cycle after unless its LLR read failed.
+  task automatic check_after_end(input string name, input int slot, input int delay, input bit decodes);
+    #3;
+    if (!status.active || status.movable) begin
+      errors++;
+      $display("  %s: decoding %0d movable %0d in the last cycle of the decode", name, status.active,
+               status.movable);
+    end
+    for (int d = 1; d <= 4; d++) begin
+      logic [SHM_SLOTS-1:0] taken;
+      bit                   active;
+      @(negedge clk);
+      #3;
+      taken  = (d == delay) ? SHM_SLOTS'(1) << slot : '0;
+      active = (delay != 0) && decodes && (d > delay);
+      if (status.taken != taken || status.active != active) begin
+        errors++;
+        $display("  %s: %0d cycles after the end taken %b decoding %0d, expected %b and %0d", name, d,
+                 status.taken, status.active, taken, active);
+      end
+      if (active && d == delay + 1 && status.remaining == '0) begin
+        errors++;
+        $display("  %s: no predicted rest in the first cycle of the next decode", name);
+      end
+    end
+  endtask
+
+  task automatic check_quiet(input string name, input int quiet);
+    if (quiet > KILL_CYCLES) begin
+      errors++;
+      $display("  %s: ring busy %0d cycles after the abort", name, quiet);
+    end
+  endtask
+
+  task automatic end_tests();
+    int quiet;
+    int slot;
+    int id;
+    int starts_before;
+
+    starts_before  = end_starts;
+    ready_directed = 1'b1;
+    res_ready      = 1'b1;
+
+    // two loaded slots, under each rule
+    for (int i = 0; i < 2; i++) begin
+      decode_and_wait("end_next", SHM_RING_SEARCH, SHM_RING_PBCH, 1'b0, 'h0E00 + 2 * i);
+      slot = last_slot;
+      wait_end("end_next");
+      check_after_end("end_next", slot, 1, 1'b1);
+      wait_idle();
+    end
+
+    // One result held in the buffer. It is taken in the last cycle, so the
+    // next job starts, or it stays and the buffer fills with the ending
+    // result, so the next job waits for room.
+    for (int i = 0; i < 2; i++) begin
+      string name;
+      name        = (i == 0) ? "end_held_taken" : "end_held_kept";
+      res_ready   = 1'b0;
+      forced_ring = SHM_RING_UCI;
+      run_job(name, 30, 300, 1, KIND_DCI, 300, 1'b0, 0, 1, 0, 1'b0, 'h0E10 + 4 * i);
+      forced_ring = -1;
+      wait (res_valid);
+      decode_and_wait(name, SHM_RING_SEARCH, SHM_RING_PBCH, 1'b0, 'h0E11 + 4 * i);
+      slot = last_slot;
+      wait_end(name);
+      res_ready = (i == 0);
+      check_after_end(name, slot, (i == 0) ? 1 : 0, 1'b1);
+      res_ready = 1'b1;
+      wait_idle();
+    end
+
+    // An abort in the last cycle, of the decoding job's ring, of the
+    // waiting job's ring and of the ring of both. The decoding job gives no
+    // result, and the waiting job starts only when its ring goes on.
+    decode_and_wait("end_stop", SHM_RING_SEARCH, SHM_RING_PBCH, 1'b0, 'h0E20);
+    slot = last_slot;
+    wait_end("end_stop");
+    fork
+      abort_ring(SHM_RING_SEARCH, quiet, 1'b1);
+      check_after_end("end_stop", slot, 1, 1'b1);
+    join
+    check_quiet("end_stop", quiet);
+    wait_idle();
+    decode_and_wait("end_kill", SHM_RING_SEARCH, SHM_RING_PBCH, 1'b0, 'h0E22);
+    slot = last_slot;
+    wait_end("end_kill");
+    fork
+      abort_ring(SHM_RING_PBCH, quiet, 1'b1);
+      check_after_end("end_kill", slot, 0, 1'b0);
+    join
+    check_quiet("end_kill", quiet);
+    wait_idle();
+    decode_and_wait("end_kill_both", SHM_RING_UCI, SHM_RING_UCI, 1'b0, 'h0E24);
+    slot = last_slot;
+    wait_end("end_kill_both");
+    fork
+      abort_ring(SHM_RING_UCI, quiet, 1'b1);
+      check_after_end("end_kill_both", slot, 0, 1'b0);
+    join
+    check_quiet("end_kill_both", quiet);
+    wait_idle();
+
+    // a failed LLR read beside is returned a cycle later, without a decode
+    decode_and_wait("end_llr_err", SHM_RING_SEARCH, SHM_RING_SEARCH, 1'b1, 'h0E26);
+    slot = last_slot;
+    wait_end("end_llr_err");
+    check_after_end("end_llr_err", slot, 2, 1'b0);
+    wait_idle();
+
+    // the last LLR row of the job beside lands in the last cycle
+    forced_ring = SHM_RING_SEARCH;
+    run_job("end_fill_decoding", 140, 864, 3, KIND_DCI, 300, 1'b1, 0, 1, 0, 1'b0, 'h0E28);
+    wait_decoding(last_tag);
+    forced_ring = -1;
+    make_job(40, 432, 2, KIND_DCI, id);
+    dispatch("end_fill", id, KIND_DCI, 1'b1, 0, 1, 1'b0, SHM_RING_PBCH, 1'b0, 1'b0);
+    slot = last_slot;
+    fork
+      send_construction(id, 1'(slot), 1'b0);
+      send_llrs(id, 1'(slot), 1'b0, 1'b1);
+      begin
+        wait_end("end_fill");
+        check_after_end("end_fill", slot, 2, 1'b1);
+      end
+    join
+    wait_idle();
+
+    // PBCH beside PBCH, and PBCH beside a DCI decode
+    run_pbch("end_pbch_decoding", 17, 1'b0, 3, 300, 1'b1, 0);
+    wait_decoding(last_tag);
+    run_pbch("end_pbch", 101, 1'b1, 2, 300, 1'b0, 0);
+    slot = last_slot;
+    wait_end("end_pbch");
+    check_after_end("end_pbch", slot, 1, 1'b1);
+    wait_idle();
+    forced_ring = SHM_RING_SEARCH;
+    run_job("end_dci_decoding", 140, 864, 3, KIND_DCI, 300, 1'b1, 0, 1, 0, 1'b0, 'h0E2A);
+    forced_ring = -1;
+    wait_decoding(last_tag);
+    run_pbch("end_pbch_after_dci", 502, 1'b0, 3, 200, 1'b1, 0);
+    slot = last_slot;
+    wait_end("end_pbch_after_dci");
+    check_after_end("end_pbch_after_dci", slot, 1, 1'b1);
+    wait_idle();
+
+    ready_directed = 1'b0;
+    if (end_starts - starts_before != 5) begin
+      errors++;
+      $display("  end tests: %0d starts in the cycle after a decode ended, 5 expected", end_starts - starts_before);
+    end
+  endtask
 
   // ===========================================================================
   // Directed jobs
@@ -2004,6 +2249,8 @@ module tb_scl;
     move_decided     = -1;
     move_at          = -1;
     starts           = 0;
+    end_starts       = 0;
+    end_waits        = 0;
     llr_err_starts   = 0;
     moves            = 0;
     random_moves     = 0;
@@ -2047,6 +2294,7 @@ module tb_scl;
     abort_tests();
     meet_tests();
     move_tests();
+    end_tests();
 
     // LLR fetch error, and N, list size and rule changing on the two slots
     for (int rule = 0; rule < 2; rule++) begin
@@ -2172,6 +2420,7 @@ module tb_scl;
     $display("PBCH: %0d hits in %0d jobs", pbch_hits, pbch_jobs);
     $display("Starts: %0d jobs taken, %0d of them LLR errors; %0d cycles movable, %0d moves (%0d random)",
              starts, llr_err_starts, movable_cycles, moves, random_moves);
+    $display("Decode ends beside a job: %0d taken in the next cycle, %0d left waiting", end_starts, end_waits);
     if (llr_err_starts == 0 || random_moves == 0) begin
       errors++;
       $display("  no LLR error start or no random move");

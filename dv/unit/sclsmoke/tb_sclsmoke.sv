@@ -65,6 +65,33 @@ module tb_sclsmoke
   int unsigned cycle;
   int          errors;
 
+  // idle cycles before the latest decode and the idle cycle of its take
+  logic        active_q;
+  int          idle_run;
+  int          taken_at;
+  int          last_gap;
+  int          last_taken_at;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      idle_run <= 0;
+      taken_at <= 0;
+    end else begin
+      active_q <= status.active;
+      if (status.active) begin
+        idle_run <= 0;
+        if (!active_q) begin
+          last_gap      <= idle_run;
+          last_taken_at <= taken_at;
+        end
+      end else begin
+        idle_run <= idle_run + 1;
+        if (status.taken != '0) taken_at <= idle_run + 1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
@@ -422,6 +449,30 @@ module tb_sclsmoke
     end
     check_hit("two slots, first N=512 L=8", f, r, 1);
     check_hit("two slots, second N=64 L=2", g, r2, 3);
+
+    // A job loaded beside a decode is taken in the cycle after the decode
+    // ends and decodes from the next, so the engine idles one cycle.
+    build_frame(f, 9, 100, 100, rntis[0], 1'b1, 20);
+    build_frame(g, 8, 40, 40, rntis[2], 1'b1, 20);
+    send_job(1'b0, f, 3, 4'b0001, rntis, 1'b1, 16'd0, SHM_WIN_W'(10));
+    send_rows(1'b0, f, 1'b0);
+    send_job(1'b1, g, 2, 4'b0100, rntis, 1'b1, 16'd0, SHM_WIN_W'(11));
+    send_rows(1'b1, g, 1'b0);
+    if (!status.active) begin
+      errors++;
+      $display("ERROR back to back: the first decode ended before the second job was loaded");
+    end
+    get_result(r);
+    get_result(r2);
+    check_hit("back to back, first N=512 L=8", f, r, 0);
+    check_hit("back to back, second N=256 L=4", g, r2, 2);
+    if (last_gap != 1 || last_taken_at != 1) begin
+      errors++;
+      $display("ERROR back to back: %0d idle cycles between the decodes, taken in idle cycle %0d", last_gap,
+               last_taken_at);
+    end else begin
+      $display("ok    back to back: one idle cycle between the decodes");
+    end
 
     // LLR fetch error returns without decoding
     build_frame(f, 8, 30, 30, rntis[0], 1'b1, 20);

@@ -224,25 +224,29 @@ module shm_fv_llr
 
   always_ff @(posedge clk) first_q <= 1'b0;
 
-  // The engine registers its start: the pick waits for !busy and !start_q,
-  // and the start follows a cycle later, so a start comes after at least
-  // one idle cycle. Every job has N of 32.
+  // The engine registers its start. The pick is made while the engine is
+  // idle or in the last cycle of a decode, and the start follows a cycle
+  // later, so a start comes in an idle cycle that follows an idle cycle or
+  // the end of a decode, never a stop. Every job has N of 32.
   logic start_q;
   logic busy_q;
+  logic done_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q <= 1'b0;
       busy_q  <= 1'b0;
+      done_q  <= 1'b0;
     end else begin
       start_q <= start_i;
       busy_q  <= busy;
+      done_q  <= done;
     end
   end
 
   always_comb begin
     if (first_q) assume (!rst_ni);
-    if (start_i) assume (!busy && !busy_q && !start_q);
+    if (start_i) assume (!busy && !start_q && (!busy_q || done_q));
     if (start_i) assume (n_log_i >= 4'd5 && n_log_i <= 4'(CFG.dec_n_log_max));
 
     // An exit by the metric limit takes the same step as an exit with all

@@ -208,6 +208,11 @@ module shm_fv_move
   // abort of its ring the decoding job stops at once, a loaded slot is freed
   // at once and a loading one after a free number of cycles, and a waiting
   // result is thrown away without a release.
+  //
+  // The job beside a decode can also start in the decode's last cycle, also
+  // when an abort stops the decode in that cycle, if its LLR read did not
+  // fail and the buffer keeps room beside any ending result. It cannot move
+  // in that cycle.
   logic [1:0] eng_occ_q      [NE];
   logic [1:0] eng_loaded_q   [NE];
   tag_t       eng_tag_q      [NE][SHM_SLOTS];
@@ -257,15 +262,17 @@ module shm_fv_move
 
     assign stop[e]  = eng_active_q[e] && abort_i[eng_ring_q[e][act]];
     assign done[e]  = eng_active_q[e] && !stop[e] && finish_i[e];
-    assign start[e] = !eng_active_q[e] && start_i[e] && eng_loaded_q[e][next_slot]
-        && !abort_i[eng_ring_q[e][next_slot]] && !res_valid_q[e][1];
+    assign start[e] = start_i[e] && eng_loaded_q[e][next_slot] && !abort_i[eng_ring_q[e][next_slot]]
+        && (!eng_active_q[e] ? !res_valid_q[e][1]
+                             : finish_i[e] && next_slot != act && !llr_err_i[e] && !res_valid_q[e][1]
+                               && (stop[e] || !res_valid_q[e][0] || res_pop[e]));
     assign fail[e]  = start[e] && llr_err_i[e];
 
     assign push[e]      = done[e] || fail[e];
     assign push_tag[e]  = fail[e] ? eng_tag_q[e][next_slot] : eng_tag_q[e][act];
     assign push_ring[e] = fail[e] ? eng_ring_q[e][next_slot] : eng_ring_q[e][act];
 
-    assign movable[e] = eng_active_q[e] && !stop[e] && eng_loaded_q[e][!act]
+    assign movable[e] = eng_active_q[e] && !stop[e] && !finish_i[e] && eng_loaded_q[e][!act]
         && !abort_i[eng_ring_q[e][!act]];
     assign idle[e] = !eng_active_q[e] && (eng_occ_q[e] == 2'b00);
 
@@ -851,8 +858,8 @@ module shm_fv_move
     if (rst_ni && !first_q) begin
       // a move
       cover (rrec_move_valid);
-      // a move in the cycle in which the decode beside the job ends
-      cover (eng_move[0] && done[0]);
+      // a start in the cycle in which the decode beside the job ends
+      cover (start[0] && done[0]);
       // a moved job returns its result from the engine that took it
       cover (release_valid && release_tag == watch && left_q);
       // a job moves back

@@ -7,7 +7,10 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
+#include <set>
 #include <stdexcept>
+#include <tuple>
 
 namespace shm_tb {
 
@@ -183,6 +186,144 @@ void set_rntis(shm::SearchDesc& desc, Rng& rng, int count) {
     for (int u = 0; u < t; u++)
       if (desc.rnti[u] == desc.rnti[t]) desc.rnti[t] ^= 0x0101;
   }
+}
+
+// =============================================================================
+// LLR reads
+// =============================================================================
+
+std::vector<LlrJob> llr_jobs(const shm::JobOutcome& set, bool floor) {
+  int failing = -1;
+  for (size_t i = 0; i < set.jobs.size() && failing < 0; i++)
+    if (set.jobs[i].llr_err) failing = static_cast<int>(i);
+
+  std::vector<LlrJob> jobs;
+  for (size_t i = 0; i < set.jobs.size(); i++) {
+    const shm::ExpandedJob& job = set.jobs[i];
+    if (job.skipped || job.dup_of >= 0) continue;
+    const shm::Geometry geometry = shm::geometry(std::max(job.a, shm::kPadMin) + shm::kCrcBits, job.e);
+    LlrJob entry;
+    entry.addr    = job.llr_addr;
+    entry.e       = job.e;
+    entry.n       = geometry.N;
+    entry.mode    = static_cast<int>(geometry.mode);
+    entry.cand    = job.cand;
+    entry.must    = floor && (failing < 0 || static_cast<int>(i) <= failing);
+    entry.failing = floor && static_cast<int>(i) == failing;
+    jobs.push_back(entry);
+  }
+  return jobs;
+}
+
+namespace {
+
+struct ShareClass {
+  uint32_t lo      = 0;   // first beat
+  uint32_t hi      = 0;   // beat after the last
+  int      jobs    = 0;
+  int      cand    = -1;
+  bool     must    = false;
+  bool     failing = false;
+};
+
+std::string class_text(const ShareClass& cls) {
+  return (cls.cand < 0 ? std::string("PBCH") : "candidate " + std::to_string(cls.cand)) + " at " + hex32(cls.lo) +
+         ", " + std::to_string((cls.hi - cls.lo) / 16) + " beats";
+}
+
+}  // namespace
+
+LlrReads check_llr_reads(Bench& bench, const std::vector<LlrJob>& jobs, size_t from, const std::string& what) {
+  using Key = std::tuple<int, uint32_t, int, int, int>;
+  std::map<Key, ShareClass> classes;
+  for (const LlrJob& job : jobs) {
+    ShareClass& cls = classes[{job.ring, job.addr, job.e, job.n, job.mode}];
+    if (!cls.jobs) cls.cand = job.cand;
+    cls.lo = job.addr & ~15u;
+    cls.hi = (job.addr + job.e + 15u) & ~15u;
+    cls.jobs++;
+    cls.must |= job.must;
+    cls.failing |= job.failing;
+  }
+
+  // beats and first bursts seen inside the ranges
+  std::map<uint32_t, int> beats, firsts;
+  for (const auto& entry : classes) firsts[entry.second.lo] = 0;
+  auto inside = [&](uint32_t beat) {
+    for (const auto& entry : classes)
+      if (beat >= entry.second.lo && beat < entry.second.hi) return true;
+    return false;
+  };
+  for (size_t i = from; i < bench.mem.reads.size(); i++) {
+    const ReadLog& read = bench.mem.reads[i];
+    if (read.id != 2) continue;
+    const uint32_t first = read.addr & ~15u;
+    if (firsts.count(first)) firsts[first]++;
+    for (int b = 0; b < read.beats; b++)
+      if (inside(first + 16u * b)) beats[first + 16u * b]++;
+  }
+
+  LlrReads count;
+  count.classes = static_cast<int>(classes.size());
+  std::map<uint32_t, std::pair<int, int>> bounds;   // first beat: reads at least, at most
+  for (const auto& entry : classes) {
+    const ShareClass& cls = entry.second;
+    count.jobs += cls.jobs;
+    bounds[cls.lo].first += cls.must;
+    bounds[cls.lo].second += cls.jobs;
+  }
+  for (const auto& [lo, range] : bounds) {
+    const int seen = firsts[lo];
+    count.reads += seen;
+    if (seen < range.first || seen > range.second)
+      bench.fail("LLR reads starting at " + hex32(lo), what,
+                 std::to_string(range.first) + " to " + std::to_string(range.second) +
+                     ", one for each class of equal address, E, N and mode up to one for each job",
+                 std::to_string(seen));
+  }
+
+  // Every beat against the classes that cover it. A range that stands alone
+  // is read whole by each read that starts on it, the failing one apart.
+  std::set<std::pair<uint32_t, uint32_t>> checked;
+  for (const auto& entry : classes) {
+    const ShareClass& cls = entry.second;
+    if (!checked.insert({cls.lo, cls.hi}).second) continue;
+    bool alone = true;
+    for (const auto& other : classes) {
+      const ShareClass& peer = other.second;
+      if (&peer == &cls || (peer.lo == cls.lo && peer.hi == cls.hi)) continue;
+      alone &= peer.hi <= cls.lo || peer.lo >= cls.hi;
+    }
+    bool failing = false;
+    for (const auto& other : classes)
+      failing |= other.second.failing && other.second.lo == cls.lo && other.second.hi == cls.hi;
+
+    for (uint32_t beat = cls.lo; beat < cls.hi; beat += 16) {
+      int low = 0, high = 0;
+      for (const auto& other : classes) {
+        const ShareClass& peer = other.second;
+        if (beat < peer.lo || beat >= peer.hi) continue;
+        high += peer.jobs;
+        low += peer.must && (!peer.failing || beat == peer.lo);
+      }
+      const int seen = beats.count(beat) ? beats[beat] : 0;
+      if (alone) {
+        const int reads = firsts[cls.lo];
+        if (failing ? seen <= reads : seen == reads) continue;
+        bench.fail("LLR beat " + hex32(beat) + " of " + class_text(cls), what,
+                   std::string(failing ? "at most " : "") + std::to_string(reads) + ", the reads starting on " +
+                       hex32(cls.lo),
+                   std::to_string(seen));
+        break;
+      }
+      if (seen >= low && seen <= high) continue;
+      bench.fail("LLR beat " + hex32(beat) + " of " + class_text(cls), what,
+                 std::to_string(low) + " to " + std::to_string(high) + " reads of the classes over it",
+                 std::to_string(seen));
+      break;
+    }
+  }
+  return count;
 }
 
 // =============================================================================

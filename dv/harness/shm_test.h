@@ -193,6 +193,40 @@ void check_hidden_found(Bench& bench, const shm::JobOutcome& outcome,
 void set_rntis(shm::SearchDesc& desc, Rng& rng, int count);
 
 // =============================================================================
+// LLR reads
+// =============================================================================
+
+// A job that needs its LLRs. Jobs of one ring with equal address, E, N and
+// rate-matching mode may share one read.
+struct LlrJob {
+  uint32_t addr    = 0;
+  int      e       = 0;
+  int      n       = 0;
+  int      mode    = 0;
+  int      ring    = 0;
+  int      cand    = -1;      // -1 for a PBCH job
+  bool     must    = true;    // read at least once by its class
+  bool     failing = false;   // its read may stop after the error
+};
+
+// Jobs of a search set that are neither skipped nor duplicates. Without
+// `floor` no job must read, as after an abort. Jobs after the first LLR error
+// never must, and that error's job is failing.
+std::vector<LlrJob> llr_jobs(const shm::JobOutcome& set, bool floor = true);
+
+struct LlrReads {
+  int jobs    = 0;
+  int reads   = 0;   // bursts that start on a job's first beat
+  int classes = 0;
+};
+
+// Checks the ID 2 bursts from log position `from` on. Each class of equal ring,
+// address, E, N and mode is read by at least one job when one of its jobs
+// must, and by at most all of them. A beat range that no other range overlaps
+// is read whole by every read that starts on it.
+LlrReads check_llr_reads(Bench& bench, const std::vector<LlrJob>& jobs, size_t from, const std::string& what);
+
+// =============================================================================
 // Independent references
 // =============================================================================
 

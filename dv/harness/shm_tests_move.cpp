@@ -127,51 +127,12 @@ bool model_early(const Bench& bench, const shm::SearchDesc& desc, const shm::Exp
   return shm::decode(decode).early_exit;
 }
 
-// LLR beats read on ID 2 from log position `from` on, for each candidate of the set
-std::vector<uint64_t> llr_beats_read(const Bench& bench, const shm::SearchDesc& desc, size_t from) {
-  std::vector<uint64_t> beats(desc.cand_count, 0);
-  for (int c = 0; c < desc.cand_count; c++) {
-    uint8_t raw[shm::kCandBytes];
-    bench.mem.read_block(desc.cand_addr + shm::kCandBytes * c, raw, sizeof raw);
-    const shm::Candidate cand = shm::Candidate::parse(raw);
-    const uint32_t       lo   = cand.llr_addr & ~15u;
-    const uint32_t       hi   = (cand.llr_addr + cand.e + 15u) & ~15u;
-    for (size_t i = from; i < bench.mem.reads.size(); i++) {
-      const ReadLog& read  = bench.mem.reads[i];
-      const uint32_t first = read.addr & ~15u;
-      const uint32_t last  = first + 16u * read.beats;
-      if (read.id != 2 || last <= lo || first >= hi) continue;
-      beats[c] += (std::min(last, hi) - std::max(first, lo)) / 16;
-    }
-  }
-  return beats;
-}
-
-// Every candidate of a move set holds one job. A job that moves takes its LLRs
-// from its buffer, so each candidate's beats are read once. A job after the
-// failing one may not be read at all, and the failing job's read may stop
-// after its error.
-void check_llr_once(Bench& bench, const shm::SearchDesc& desc, const shm::JobOutcome& outcome, size_t from,
-                    int failing, const std::string& what) {
-  const std::vector<uint64_t> beats = llr_beats_read(bench, desc, from);
-  for (const auto& job : outcome.jobs) {
-    if (job.skipped || job.dup_of >= 0) continue;
-    const uint64_t span = ((job.llr_addr + job.e + 15u) & ~15u) / 16 - (job.llr_addr & ~15u) / 16;
-    const uint64_t seen = beats[job.cand];
-    std::string    expected;
-    if (job.cand == failing) {
-      if (seen >= 1 && seen <= span) continue;
-      expected = "1 to " + std::to_string(span);
-    } else if (failing >= 0 && job.cand > failing) {
-      if (seen == span || seen == 0) continue;
-      expected = std::to_string(span) + " or none";
-    } else {
-      if (seen == span) continue;
-      expected = std::to_string(span);
-    }
-    bench.fail("LLR beats read for candidate " + std::to_string(job.cand), what, expected + ", each beat once",
-               std::to_string(seen));
-  }
+// Every candidate of a move set holds one job at its own address, so no job
+// can share and each candidate's beats are read once. A job that moves takes
+// its LLRs from its buffer. A job after the failing one may not be read at
+// all, and the failing job's read may stop after its error.
+void check_llr_once(Bench& bench, const shm::JobOutcome& outcome, size_t from, const std::string& what) {
+  check_llr_reads(bench, llr_jobs(outcome), from, what);
 }
 
 void check_hit_order(Bench& bench, const shm::JobOutcome& outcome, const std::string& what) {
@@ -282,7 +243,7 @@ uint64_t run_move_set(Bench& bench, Software& sw, const MoveSet& set, const std:
   const shm::JobOutcome outcome = *found;
   check_hit_order(bench, outcome, what);
   check_hidden_found(bench, outcome, set.hidden);
-  check_llr_once(bench, set.desc, outcome, from, -1, what);
+  check_llr_once(bench, outcome, from, what);
 
   uint64_t sorts = 0;
   for (const auto& job : outcome.jobs)
@@ -649,7 +610,7 @@ SHM_TEST(move_llr_error, 20000000) {
       bench.fail("ENG_EARLY summed over engines", what,
                  std::to_string(early_lo) + " to " + std::to_string(early_hi), std::to_string(delta.early));
     check_moved(bench, delta, what);
-    check_llr_once(bench, set.desc, outcome, from, set.failing, what);
+    check_llr_once(bench, outcome, from, what);
     total += delta.moved;
     std::printf("  %-72s %d hits, %llu of %llu jobs counted, %llu moves\n", what, outcome.cpl.count,
                 static_cast<unsigned long long>(counted), static_cast<unsigned long long>(jobs_hi),

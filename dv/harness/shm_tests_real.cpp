@@ -26,8 +26,9 @@ constexpr int kLevelE[kLevels]        = {108, 216, 432, 864, 1728};
 constexpr int kLevelCount[kLevels]    = {12, 12, 12, 8, 4};
 constexpr int kSizeA[2]               = {39, 60};
 constexpr int kHiddenCount            = 6;
-constexpr int kStoreEntries           = 4;
 constexpr int kWindowJobs             = 32;
+
+int store_entries(const Bench& bench) { return bench.build == 1 ? 4 : 8; }
 
 struct MixCand {
   int e;
@@ -212,30 +213,15 @@ void check_starts(Bench& bench, const shm::JobOutcome& outcome, size_t from, con
                    what);
 }
 
-// Every job reads its own LLRs once, so a candidate's beats are read once for
-// each of its decoded jobs.
-void check_llr_reads(Bench& bench, const shm::JobOutcome& outcome, size_t from, const std::string& what) {
-  std::map<int, std::pair<uint32_t, uint32_t>> span_of;
-  std::map<int, uint64_t>                      jobs_of;
-  for (const auto& job : outcome.jobs) {
-    if (job.skipped || job.dup_of >= 0) continue;
-    span_of[job.cand] = {job.llr_addr & ~15u, (job.llr_addr + job.e + 15u) & ~15u};
-    jobs_of[job.cand]++;
-  }
-  for (const auto& [cand, range] : span_of) {
-    uint64_t beats = 0;
-    for (size_t i = from; i < bench.mem.reads.size(); i++) {
-      const ReadLog& read  = bench.mem.reads[i];
-      const uint32_t first = read.addr & ~15u;
-      const uint32_t last  = first + 16u * read.beats;
-      if (read.id != 2 || last <= range.first || first >= range.second) continue;
-      beats += (std::min(last, range.second) - std::max(first, range.first)) / 16;
-    }
-    const uint64_t expected = jobs_of[cand] * ((range.second - range.first) / 16);
-    if (beats != expected)
-      bench.fail("LLR beats read for candidate " + std::to_string(cand), what,
-                 std::to_string(expected) + ", once for each job", std::to_string(beats));
-  }
+// Jobs of a candidate with equal N and mode may share one read, so the
+// candidate's beats are read from once up to once for each of its jobs.
+LlrReads check_set_reads(Bench& bench, const shm::JobOutcome& outcome, size_t from, const std::string& what) {
+  return check_llr_reads(bench, llr_jobs(outcome), from, what);
+}
+
+void report_shared(const LlrReads& reads, const std::string& label) {
+  const double share = reads.jobs ? 100.0 * (reads.jobs - reads.reads) / reads.jobs : 0.0;
+  report_figure("jobs that read no LLRs, " + label + " (%)", share, "(info)", true);
 }
 
 // distinct (A, E) pairs among the jobs that fill the window at the start
@@ -341,7 +327,7 @@ void measure_real(Bench& bench, int read_latency, const std::string& label) {
     check_hit_order(bench, outcome, name);
     check_counters(bench, outcome, run, name);
     check_starts(bench, outcome, takes, run, name);
-    check_llr_reads(bench, outcome, reads, name);
+    report_shared(check_set_reads(bench, outcome, reads, name), label + (order ? "random" : "level order"));
     std::printf("    %d jobs, %d hits, %d early, %u moves, window %llu cycles\n", outcome.decoded,
                 static_cast<int>(outcome.hits.size()), outcome.early, run.delta.moved[0] + run.delta.moved[1],
                 static_cast<unsigned long long>(run.last - run.first));
@@ -395,8 +381,8 @@ SHM_TEST(store_pairs_overflow, 2000000) {
   const shm::JobOutcome& outcome = *found;
   std::set<std::pair<int, int>> pairs;
   for (const auto& job : outcome.jobs) pairs.insert({job.a, job.e});
-  if (static_cast<int>(pairs.size()) <= kStoreEntries)
-    bench.fail("distinct (A, E) pairs of the set", what, "more than " + std::to_string(kStoreEntries),
+  if (static_cast<int>(pairs.size()) <= store_entries(bench))
+    bench.fail("distinct (A, E) pairs of the set", what, "more than " + std::to_string(store_entries(bench)),
                std::to_string(pairs.size()));
   bench.check_eq("jobs of the set decoded by the model", 12, outcome.decoded, what);
 
@@ -404,9 +390,9 @@ SHM_TEST(store_pairs_overflow, 2000000) {
   check_hit_order(bench, outcome, what);
   check_counters(bench, outcome, run, what);
   check_starts(bench, outcome, takes, run, what);
-  check_llr_reads(bench, outcome, reads, what);
-  std::printf("  %s: %d jobs, %d hits, %zu pairs\n", what.c_str(), outcome.decoded,
-              static_cast<int>(outcome.hits.size()), pairs.size());
+  const LlrReads read = check_set_reads(bench, outcome, reads, what);
+  std::printf("  %s: %d jobs, %d hits, %zu pairs, %d LLR reads\n", what.c_str(), outcome.decoded,
+              static_cast<int>(outcome.hits.size()), pairs.size(), read.reads);
   sw.check_end();
 }
 

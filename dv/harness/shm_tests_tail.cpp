@@ -98,38 +98,11 @@ void check_moved(Bench& bench, const CounterDelta& delta, const std::string& wha
                std::to_string(delta.moved));
 }
 
-// LLR beats read on ID 2 from log position `from` on, for each candidate of the set
-std::vector<uint64_t> llr_beats_read(const Bench& bench, const shm::SearchDesc& desc, size_t from) {
-  std::vector<uint64_t> beats(desc.cand_count, 0);
-  for (int c = 0; c < desc.cand_count; c++) {
-    uint8_t raw[shm::kCandBytes];
-    bench.mem.read_block(desc.cand_addr + shm::kCandBytes * c, raw, sizeof raw);
-    const shm::Candidate cand = shm::Candidate::parse(raw);
-    const uint32_t       lo   = cand.llr_addr & ~15u;
-    const uint32_t       hi   = (cand.llr_addr + cand.e + 15u) & ~15u;
-    for (size_t i = from; i < bench.mem.reads.size(); i++) {
-      const ReadLog& read  = bench.mem.reads[i];
-      const uint32_t first = read.addr & ~15u;
-      const uint32_t last  = first + 16u * read.beats;
-      if (read.id != 2 || last <= lo || first >= hi) continue;
-      beats[c] += (std::min(last, hi) - std::max(first, lo)) / 16;
-    }
-  }
-  return beats;
-}
-
-// Every candidate of these sets holds one job, and a job that moves takes its
-// LLRs from its buffer, so each candidate's beats are read once.
-void check_llr_once(Bench& bench, const shm::SearchDesc& desc, const shm::JobOutcome& outcome, size_t from,
-                    const std::string& what) {
-  const std::vector<uint64_t> beats = llr_beats_read(bench, desc, from);
-  for (const auto& job : outcome.jobs) {
-    if (job.skipped || job.dup_of >= 0) continue;
-    const uint64_t span = ((job.llr_addr + job.e + 15u) & ~15u) / 16 - (job.llr_addr & ~15u) / 16;
-    if (beats[job.cand] != span)
-      bench.fail("LLR beats read for candidate " + std::to_string(job.cand), what,
-                 std::to_string(span) + ", each beat once", std::to_string(beats[job.cand]));
-  }
+// Every candidate of these sets holds one job at its own address, so no job
+// can share, and a job that moves takes its LLRs from its buffer. Each
+// candidate's beats are therefore read once.
+void check_llr_once(Bench& bench, const shm::JobOutcome& outcome, size_t from, const std::string& what) {
+  check_llr_reads(bench, llr_jobs(outcome), from, what);
 }
 
 // hits of the model in expansion order, which the records were checked against
@@ -304,7 +277,7 @@ uint64_t run_tail_set(Bench& bench, Software& sw, const TailSet& set, const std:
   const shm::JobOutcome outcome = *found;
   check_hit_order(bench, outcome, what);
   check_hidden_found(bench, outcome, set.hidden);
-  check_llr_once(bench, set.desc, outcome, reads, what);
+  check_llr_once(bench, outcome, reads, what);
 
   uint64_t sorts = 0;
   for (const auto& job : outcome.jobs)

@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <map>
 #include <set>
+#include <tuple>
 
 #include "shm_test.h"
 
@@ -24,8 +25,10 @@ struct FeedJob {
   int      size      = 0;
   int      n         = 0;
   uint32_t beat      = 0;       // first LLR beat
-  bool     must_read = false;   // decoded, so its LLRs were read
+  int      share     = 0;       // class of equal LLR address, E, N and mode
+  bool     must_read = false;   // decoded, so its LLRs were read or copied
   int      read      = -1;      // position of its first LLR AR in the log
+  int      source    = -1;      // the same for the read whose LLRs it copied
 };
 
 struct ReadGroup {
@@ -37,6 +40,7 @@ struct OrderCheck {
   std::vector<FeedJob> jobs;
   int                  reordered  = 0;   // pairs read against expansion order
   int                  dispatched = 0;
+  int                  shared     = 0;   // dispatched without a read
 };
 
 std::string job_text(const FeedJob& job) {
@@ -44,15 +48,30 @@ std::string job_text(const FeedJob& job) {
          std::to_string(job.size) + " N " + std::to_string(job.n) + ")";
 }
 
+// A job without a read of its own shares the LLRs of the last earlier job of
+// its class that read. Jobs of equal N are dispatched in expansion order, and
+// a class holds a buffer from that read on, so no later job of it reads while
+// the earlier source is held.
+void find_sources(std::vector<FeedJob>& jobs) {
+  for (size_t j = 0; j < jobs.size(); j++) {
+    jobs[j].source = -1;
+    if (jobs[j].read >= 0) continue;
+    for (size_t k = 0; k < j; k++)
+      if (jobs[k].share == jobs[j].share && jobs[k].read >= 0) jobs[j].source = jobs[k].read;
+  }
+}
+
 // Pairs a before b in expansion order with N_a >= N_b where b was read but a
-// was not read ahead of it. The largest-N rule allows none of them.
+// was not read ahead of it. The largest-N rule allows none of them. A job
+// that shares is dispatched after its source, so its source's read stands in.
 int order_violations(const std::vector<FeedJob>& jobs, std::vector<std::pair<int, int>>* pairs = nullptr) {
   int count = 0;
   for (size_t b = 0; b < jobs.size(); b++) {
     if (jobs[b].read < 0) continue;
     for (size_t a = 0; a < b; a++) {
       if (jobs[a].n < jobs[b].n) continue;
-      if (jobs[a].read >= 0 && jobs[a].read < jobs[b].read) continue;
+      const int read = jobs[a].read >= 0 ? jobs[a].read : jobs[a].source;
+      if (read >= 0 && read < jobs[b].read) continue;
       count++;
       if (pairs) pairs->push_back({static_cast<int>(a), static_cast<int>(b)});
     }
@@ -62,8 +81,8 @@ int order_violations(const std::vector<FeedJob>& jobs, std::vector<std::pair<int
 
 // Jobs that share a first beat (the sizes of one candidate, or one address
 // with two E values) cannot be told apart on the bus. Every assignment of a
-// group's reads to its jobs is tried, and the one with the fewest violations
-// is kept.
+// group's reads to some of its jobs is tried, and the one with the fewest
+// violations is kept. A job left without a read must have a source.
 class Assigner {
  public:
   Assigner(std::vector<FeedJob>& jobs, std::vector<ReadGroup>& groups) : jobs_(jobs), groups_(groups) {}
@@ -80,6 +99,10 @@ class Assigner {
     if (best_ == 0 || tries_ > 200000) return;
     if (g == groups_.size()) {
       tries_++;
+      find_sources(jobs_);
+      bool usable = true;
+      for (const FeedJob& job : jobs_) usable &= !job.must_read || job.read >= 0 || job.source >= 0;
+      if (!usable) return;
       const int count = order_violations(jobs_);
       if (best_ < 0 || count < best_) {
         best_      = count;
@@ -91,12 +114,8 @@ class Assigner {
     std::vector<int> perm  = group.jobs;
     std::sort(perm.begin(), perm.end());
     do {
-      bool usable = true;
-      for (size_t k = 0; k < perm.size(); k++) {
-        jobs_[perm[k]].read = k < group.reads.size() ? group.reads[k] : -1;
-        usable &= jobs_[perm[k]].read >= 0 || !jobs_[perm[k]].must_read;
-      }
-      if (usable) search(g + 1);
+      for (size_t k = 0; k < perm.size(); k++) jobs_[perm[k]].read = k < group.reads.size() ? group.reads[k] : -1;
+      search(g + 1);
     } while (std::next_permutation(perm.begin(), perm.end()) && best_ != 0);
   }
 
@@ -117,18 +136,22 @@ OrderCheck check_dispatch(Bench& bench, const shm::JobOutcome& outcome, size_t f
     if (outcome.jobs[i].llr_err) failing = static_cast<int>(i);
 
   std::set<uint32_t> unread_beats;
+  std::map<std::tuple<uint32_t, int, int, int>, int> share_of;
   for (size_t i = 0; i < outcome.jobs.size(); i++) {
     const shm::ExpandedJob& expanded = outcome.jobs[i];
     if (expanded.skipped) unread_beats.insert(expanded.llr_addr & ~15u);
     if (expanded.skipped || expanded.dup_of >= 0) continue;
-    const int k = std::max(expanded.a, shm::kPadMin) + shm::kCrcBits;
-    FeedJob   job;
+    const int           k        = std::max(expanded.a, shm::kPadMin) + shm::kCrcBits;
+    const shm::Geometry geometry = shm::geometry(k, expanded.e);
+    FeedJob             job;
     job.order     = static_cast<int>(i);
     job.cand      = expanded.cand;
     job.size      = expanded.size;
-    job.n         = shm::geometry(k, expanded.e).N;
+    job.n         = geometry.N;
     job.beat      = expanded.llr_addr & ~15u;
     job.must_read = failing < 0 || static_cast<int>(i) <= failing;
+    const auto key = std::make_tuple(expanded.llr_addr, expanded.e, geometry.N, static_cast<int>(geometry.mode));
+    job.share      = share_of.emplace(key, static_cast<int>(share_of.size())).first->second;
     check.jobs.push_back(job);
   }
 
@@ -147,20 +170,22 @@ OrderCheck check_dispatch(Bench& bench, const shm::JobOutcome& outcome, size_t f
       bench.fail("LLR read of a skipped job", what, "no read", "AR " + std::to_string(i) + " at " + hex32(read.addr));
   }
 
+  // at most one read for each job, at least one for each class that must read
   std::vector<ReadGroup> groups;
   for (auto& entry : by_beat) {
-    ReadGroup& group = entry.second;
-    int        must  = 0;
-    for (int j : group.jobs) must += check.jobs[j].must_read;
+    ReadGroup&    group = entry.second;
+    std::set<int> must;
+    for (int j : group.jobs)
+      if (check.jobs[j].must_read) must.insert(check.jobs[j].share);
     if (group.reads.size() > group.jobs.size()) {
       bench.fail("LLR read twice for one size", what,
-                 std::to_string(group.jobs.size()) + " first bursts at " + hex32(entry.first),
+                 "at most " + std::to_string(group.jobs.size()) + " first bursts at " + hex32(entry.first),
                  std::to_string(group.reads.size()));
       group.reads.resize(group.jobs.size());
     }
-    if (static_cast<int>(group.reads.size()) < must) {
-      bench.fail("decoded job without an LLR read", what,
-                 std::to_string(must) + " first bursts at " + hex32(entry.first),
+    if (group.reads.size() < must.size()) {
+      bench.fail("decoded job without an LLR read of its class", what,
+                 "at least " + std::to_string(must.size()) + " first bursts at " + hex32(entry.first),
                  std::to_string(group.reads.size()));
       for (int j : group.jobs) check.jobs[j].must_read = false;
     }
@@ -169,6 +194,8 @@ OrderCheck check_dispatch(Bench& bench, const shm::JobOutcome& outcome, size_t f
 
   Assigner assigner(check.jobs, groups);
   const int violations = assigner.run();
+  if (violations < 0) bench.fail("LLR reads matched to the jobs", what, "a source for every job without a read",
+                                 "no assignment of the reads gives one");
   if (violations > 0) {
     std::vector<std::pair<int, int>> pairs;
     order_violations(check.jobs, &pairs);
@@ -177,12 +204,15 @@ OrderCheck check_dispatch(Bench& bench, const shm::JobOutcome& outcome, size_t f
       const FeedJob& b = check.jobs[pairs[p].second];
       bench.fail("largest-N dispatch order", what,
                  job_text(a) + " read before " + job_text(b),
-                 a.read < 0 ? "no read of the first, second at AR " + std::to_string(b.read)
-                            : "AR " + std::to_string(a.read) + " after AR " + std::to_string(b.read));
+                 a.read >= 0   ? "AR " + std::to_string(a.read) + " after AR " + std::to_string(b.read)
+                 : a.source >= 0 ? "the first shares AR " + std::to_string(a.source) + ", after AR " +
+                                       std::to_string(b.read)
+                                 : "no read of the first, second at AR " + std::to_string(b.read));
     }
   }
 
   for (size_t b = 0; b < check.jobs.size(); b++) {
+    check.shared += check.jobs[b].read < 0 && check.jobs[b].source >= 0;
     if (check.jobs[b].read < 0) continue;
     check.dispatched++;
     for (size_t a = 0; a < b; a++) check.reordered += check.jobs[a].read > check.jobs[b].read;
@@ -411,7 +441,7 @@ SHM_TEST(dispatch_order, 20000000) {
   held_feed(bench, sw, layout, rng, {216, 108, 432, 216}, "N 256, 128, 512 and 256 waiting");
 
   const char* order_names[4] = {"N ascending", "N descending", "random", "N alternating"};
-  int reordered = 0, dispatched = 0;
+  int reordered = 0, dispatched = 0, shared = 0;
   for (int round = 0; round < 8; round++) {
     bench.mem.cfg = random_bus(rng);
     const int order = round % 4;
@@ -435,12 +465,15 @@ SHM_TEST(dispatch_order, 20000000) {
         continue;
       }
       const OrderCheck check = check_dispatch(bench, *outcome, from, what);
+      check_llr_reads(bench, llr_jobs(*outcome), from, what);
       reordered += check.reordered;
       dispatched += check.dispatched;
+      shared += check.shared;
       check_hidden_found(bench, *outcome, sets[s].clean);
     }
   }
-  std::printf("  %d jobs dispatched, %d pairs read against expansion order\n", dispatched, reordered);
+  std::printf("  %d jobs read their LLRs, %d shared them, %d pairs read against expansion order\n", dispatched,
+              shared, reordered);
   sw.check_end();
 }
 
@@ -527,6 +560,7 @@ SHM_TEST(llr_error_order, 12000000) {
     }
 
     const OrderCheck check = check_dispatch(bench, *outcome, from, what);
+    check_llr_reads(bench, llr_jobs(*outcome), from, what);
     int failing_read = -1, failing_order = -1;
     for (const auto& job : check.jobs) {
       if (job.cand != set.failing || failing_order >= 0) continue;
@@ -574,13 +608,13 @@ SHM_TEST(llr_error_order, 12000000) {
     if (early < early_lo || early > early_hi)
       bench.fail("ENG_EARLY summed over engines", what, std::to_string(early_lo) + " to " + std::to_string(early_hi),
                  std::to_string(early));
-    counted_as_read += counted == static_cast<uint64_t>(check.dispatched);
+    counted_as_read += counted == static_cast<uint64_t>(check.dispatched + check.shared);
 
-    std::printf("  %s: %d hits, %d skipped, %d of %zu jobs read\n", what, outcome->cpl.count, outcome->cpl.skipped,
-                check.dispatched, check.jobs.size());
+    std::printf("  %s: %d hits, %d skipped, %d of %zu jobs read, %d shared\n", what, outcome->cpl.count,
+                outcome->cpl.skipped, check.dispatched, check.jobs.size(), check.shared);
   }
   std::printf("  %d later jobs read ahead of a failing job, %d earlier jobs read after it\n", ahead, behind);
-  std::printf("  ENG_JOBS equal to the jobs read in %d of %zu sets\n", counted_as_read, cases.size());
+  std::printf("  ENG_JOBS equal to the jobs read or shared in %d of %zu sets\n", counted_as_read, cases.size());
   sw.check_end();
 }
 

@@ -24,8 +24,9 @@ HARNESS_TESTS_COVER := cover_abort_stages cover_abort_maint cover_desc_errors
 HARNESS_TESTS_FEED  := dispatch_order llr_error_order desc_read_after_write
 HARNESS_TESTS_MOVE  := move_tail move_abort move_llr_error window_deep feed_tail
 HARNESS_TESTS_FAST  := fast_mixed fast_f1 fast_reuse_f1 fast_corners
+HARNESS_TESTS_SHARE := share_sizes share_llr_error share_abort share_rings
 HARNESS_TESTS    += $(HARNESS_TESTS_UCI) $(HARNESS_TESTS_JOBS) $(HARNESS_TESTS_EE) $(HARNESS_TESTS_COVER) \
-                    $(HARNESS_TESTS_FEED) $(HARNESS_TESTS_MOVE) $(HARNESS_TESTS_FAST)
+                    $(HARNESS_TESTS_FEED) $(HARNESS_TESTS_MOVE) $(HARNESS_TESTS_FAST) $(HARNESS_TESTS_SHARE)
 HARNESS_PERF     := perf_cycles perf_busy perf_busy_lat150 perf_noise_p1 perf_noise_p2 perf_noise_p3 perf_uci \
                     perf_cycles_fast perf_busy_fast perf_busy_fast_lat150 \
                     perf_noise_fast_p1 perf_noise_fast_p2 perf_noise_fast_p3

@@ -30,7 +30,7 @@ HARNESS_TESTS    += $(HARNESS_TESTS_UCI) $(HARNESS_TESTS_JOBS) $(HARNESS_TESTS_E
 HARNESS_PERF     := perf_cycles perf_busy perf_busy_lat150 perf_noise_p1 perf_noise_p2 perf_noise_p3 perf_uci \
                     perf_cycles_fast perf_busy_fast perf_busy_fast_lat150 \
                     perf_noise_fast_p1 perf_noise_fast_p2 perf_noise_fast_p3
-HARNESS_TESTS_REAL := perf_busy_real perf_busy_real_lat150 store_pairs_overflow
+HARNESS_TESTS_REAL := perf_busy_real perf_busy_real_lat150 store_pairs_overflow store_eight_pairs
 HARNESS_PERF     += $(HARNESS_TESTS_REAL)
 
 # longest runs, which start first

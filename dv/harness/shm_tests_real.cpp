@@ -396,4 +396,73 @@ SHM_TEST(store_pairs_overflow, 2000000) {
   sw.check_end();
 }
 
+// Two long decodes hold both engines while the jobs behind them bring the
+// set to 5 to 8 distinct (A, E) pairs, as many as the large build's store
+// holds, and then to 9 and 12. A pair is tried by one to three candidates, so
+// later jobs find their construction stored.
+SHM_TEST(store_eight_pairs, 2000000) {
+  Rng rng(bench.seed + 4500);
+  bench.reset();
+  Software sw(bench);
+  standard_setup(bench, sw);
+  Layout layout;
+
+  const int short_e[11] = {108, 120, 132, 144, 156, 168, 180, 200, 216, 240, 252};
+  for (int wanted : {5, 6, 7, 8, 9, 12}) {
+    SetBuilder set(bench, layout, rng);
+    set.desc.size_a[0]    = kSizeA[0];
+    set.desc.size_a[1]    = kSizeA[1];
+    set.desc.ee_dis       = true;
+    set.desc.fast_dis     = true;
+    set.desc.metric_limit = kMetricLimit;
+    set_rntis(set.desc, rng, 2);
+    set.add_dci(0, 0, 864, 99.0, 0x1);
+    set.add_dci(0, 1, 864, 99.0, 0x1);
+
+    // short pairs, in a random order of E
+    std::vector<int> order(short_e, short_e + 11);
+    for (size_t i = order.size() - 1; i > 0; i--) std::swap(order[i], order[rng.below(static_cast<uint32_t>(i + 1))]);
+    int left = wanted - 1;
+    for (size_t k = 0; k < order.size() && left > 0; k++) {
+      const uint8_t mask = left == 1 ? static_cast<uint8_t>(1 + rng.below(2)) : static_cast<uint8_t>(1 + rng.below(3));
+      left -= __builtin_popcount(mask);
+      const int copies = 1 + static_cast<int>(rng.below(3));
+      for (int c = 0; c < copies; c++) {
+        if (c == 0) set.add_dci(mask == 0x2 ? 1 : 0, static_cast<int>(rng.below(2)), order[k], 99.0, mask);
+        else set.add_noise(order[k], mask);
+      }
+    }
+    const shm::SearchDesc desc = set.finish(64);
+
+    char what[96];
+    std::snprintf(what, sizeof what, "two N 512 decodes, then %d candidates, %d (A, E) pairs in all",
+                  desc.cand_count - 2, wanted);
+    sw.post_search(desc, false);
+    const size_t reads = bench.mem.reads.size();
+    const size_t takes = bench.takes.size();
+    const Run    run   = run_and_watch(bench, sw, 1000000);
+
+    const shm::JobOutcome* found = find_set(sw, desc.cookie);
+    if (!found) {
+      bench.fail("completion of the set", what, "one record", "none");
+      continue;
+    }
+    const shm::JobOutcome&        outcome = *found;
+    std::set<std::pair<int, int>> pairs;
+    for (const auto& job : outcome.jobs)
+      if (!job.skipped && job.dup_of < 0) pairs.insert({job.a, job.e});
+    bench.check_eq("distinct (A, E) pairs of the set", static_cast<uint64_t>(wanted), pairs.size(), what);
+
+    check_hidden_found(bench, outcome, set.hidden);
+    check_hit_order(bench, outcome, what);
+    check_counters(bench, outcome, run, what);
+    check_starts(bench, outcome, takes, run, what);
+    const LlrReads read = check_set_reads(bench, outcome, reads, what);
+    std::printf("  %s: %d jobs, %d hits, %d LLR reads, %s the %d store entries\n", what, outcome.decoded,
+                static_cast<int>(outcome.hits.size()), read.reads,
+                wanted > store_entries(bench) ? "more pairs than" : "within", store_entries(bench));
+  }
+  sw.check_end();
+}
+
 }  // namespace shm_tb

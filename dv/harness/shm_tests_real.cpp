@@ -26,8 +26,9 @@ constexpr int kLevelE[kLevels]        = {108, 216, 432, 864, 1728};
 constexpr int kLevelCount[kLevels]    = {12, 12, 12, 8, 4};
 constexpr int kSizeA[2]               = {39, 60};
 constexpr int kHiddenCount            = 6;
-constexpr int kStoreEntries           = 4;
 constexpr int kWindowJobs             = 32;
+
+int store_entries(const Bench& bench) { return bench.build == 1 ? 4 : 8; }
 
 struct MixCand {
   int e;
@@ -212,30 +213,15 @@ void check_starts(Bench& bench, const shm::JobOutcome& outcome, size_t from, con
                    what);
 }
 
-// Every job reads its own LLRs once, so a candidate's beats are read once for
-// each of its decoded jobs.
-void check_llr_reads(Bench& bench, const shm::JobOutcome& outcome, size_t from, const std::string& what) {
-  std::map<int, std::pair<uint32_t, uint32_t>> span_of;
-  std::map<int, uint64_t>                      jobs_of;
-  for (const auto& job : outcome.jobs) {
-    if (job.skipped || job.dup_of >= 0) continue;
-    span_of[job.cand] = {job.llr_addr & ~15u, (job.llr_addr + job.e + 15u) & ~15u};
-    jobs_of[job.cand]++;
-  }
-  for (const auto& [cand, range] : span_of) {
-    uint64_t beats = 0;
-    for (size_t i = from; i < bench.mem.reads.size(); i++) {
-      const ReadLog& read  = bench.mem.reads[i];
-      const uint32_t first = read.addr & ~15u;
-      const uint32_t last  = first + 16u * read.beats;
-      if (read.id != 2 || last <= range.first || first >= range.second) continue;
-      beats += (std::min(last, range.second) - std::max(first, range.first)) / 16;
-    }
-    const uint64_t expected = jobs_of[cand] * ((range.second - range.first) / 16);
-    if (beats != expected)
-      bench.fail("LLR beats read for candidate " + std::to_string(cand), what,
-                 std::to_string(expected) + ", once for each job", std::to_string(beats));
-  }
+// Jobs of a candidate with equal N and mode may share one read, so the
+// candidate's beats are read from once up to once for each of its jobs.
+LlrReads check_set_reads(Bench& bench, const shm::JobOutcome& outcome, size_t from, const std::string& what) {
+  return check_llr_reads(bench, llr_jobs(outcome), from, what);
+}
+
+void report_shared(const LlrReads& reads, const std::string& label) {
+  const double share = reads.jobs ? 100.0 * (reads.jobs - reads.reads) / reads.jobs : 0.0;
+  report_figure("jobs that read no LLRs, " + label + " (%)", share, "(info)", true);
 }
 
 // distinct (A, E) pairs among the jobs that fill the window at the start
@@ -341,7 +327,7 @@ void measure_real(Bench& bench, int read_latency, const std::string& label) {
     check_hit_order(bench, outcome, name);
     check_counters(bench, outcome, run, name);
     check_starts(bench, outcome, takes, run, name);
-    check_llr_reads(bench, outcome, reads, name);
+    report_shared(check_set_reads(bench, outcome, reads, name), label + (order ? "random" : "level order"));
     std::printf("    %d jobs, %d hits, %d early, %u moves, window %llu cycles\n", outcome.decoded,
                 static_cast<int>(outcome.hits.size()), outcome.early, run.delta.moved[0] + run.delta.moved[1],
                 static_cast<unsigned long long>(run.last - run.first));
@@ -395,8 +381,8 @@ SHM_TEST(store_pairs_overflow, 2000000) {
   const shm::JobOutcome& outcome = *found;
   std::set<std::pair<int, int>> pairs;
   for (const auto& job : outcome.jobs) pairs.insert({job.a, job.e});
-  if (static_cast<int>(pairs.size()) <= kStoreEntries)
-    bench.fail("distinct (A, E) pairs of the set", what, "more than " + std::to_string(kStoreEntries),
+  if (static_cast<int>(pairs.size()) <= store_entries(bench))
+    bench.fail("distinct (A, E) pairs of the set", what, "more than " + std::to_string(store_entries(bench)),
                std::to_string(pairs.size()));
   bench.check_eq("jobs of the set decoded by the model", 12, outcome.decoded, what);
 
@@ -404,9 +390,78 @@ SHM_TEST(store_pairs_overflow, 2000000) {
   check_hit_order(bench, outcome, what);
   check_counters(bench, outcome, run, what);
   check_starts(bench, outcome, takes, run, what);
-  check_llr_reads(bench, outcome, reads, what);
-  std::printf("  %s: %d jobs, %d hits, %zu pairs\n", what.c_str(), outcome.decoded,
-              static_cast<int>(outcome.hits.size()), pairs.size());
+  const LlrReads read = check_set_reads(bench, outcome, reads, what);
+  std::printf("  %s: %d jobs, %d hits, %zu pairs, %d LLR reads\n", what.c_str(), outcome.decoded,
+              static_cast<int>(outcome.hits.size()), pairs.size(), read.reads);
+  sw.check_end();
+}
+
+// Two long decodes hold both engines while the jobs behind them bring the
+// set to 5 to 8 distinct (A, E) pairs, as many as the large build's store
+// holds, and then to 9 and 12. A pair is tried by one to three candidates, so
+// later jobs find their construction stored.
+SHM_TEST(store_eight_pairs, 2000000) {
+  Rng rng(bench.seed + 4500);
+  bench.reset();
+  Software sw(bench);
+  standard_setup(bench, sw);
+  Layout layout;
+
+  const int short_e[11] = {108, 120, 132, 144, 156, 168, 180, 200, 216, 240, 252};
+  for (int wanted : {5, 6, 7, 8, 9, 12}) {
+    SetBuilder set(bench, layout, rng);
+    set.desc.size_a[0]    = kSizeA[0];
+    set.desc.size_a[1]    = kSizeA[1];
+    set.desc.ee_dis       = true;
+    set.desc.fast_dis     = true;
+    set.desc.metric_limit = kMetricLimit;
+    set_rntis(set.desc, rng, 2);
+    set.add_dci(0, 0, 864, 99.0, 0x1);
+    set.add_dci(0, 1, 864, 99.0, 0x1);
+
+    // short pairs, in a random order of E
+    std::vector<int> order(short_e, short_e + 11);
+    for (size_t i = order.size() - 1; i > 0; i--) std::swap(order[i], order[rng.below(static_cast<uint32_t>(i + 1))]);
+    int left = wanted - 1;
+    for (size_t k = 0; k < order.size() && left > 0; k++) {
+      const uint8_t mask = left == 1 ? static_cast<uint8_t>(1 + rng.below(2)) : static_cast<uint8_t>(1 + rng.below(3));
+      left -= __builtin_popcount(mask);
+      const int copies = 1 + static_cast<int>(rng.below(3));
+      for (int c = 0; c < copies; c++) {
+        if (c == 0) set.add_dci(mask == 0x2 ? 1 : 0, static_cast<int>(rng.below(2)), order[k], 99.0, mask);
+        else set.add_noise(order[k], mask);
+      }
+    }
+    const shm::SearchDesc desc = set.finish(64);
+
+    char what[96];
+    std::snprintf(what, sizeof what, "two N 512 decodes, then %d candidates, %d (A, E) pairs in all",
+                  desc.cand_count - 2, wanted);
+    sw.post_search(desc, false);
+    const size_t reads = bench.mem.reads.size();
+    const size_t takes = bench.takes.size();
+    const Run    run   = run_and_watch(bench, sw, 1000000);
+
+    const shm::JobOutcome* found = find_set(sw, desc.cookie);
+    if (!found) {
+      bench.fail("completion of the set", what, "one record", "none");
+      continue;
+    }
+    const shm::JobOutcome&        outcome = *found;
+    std::set<std::pair<int, int>> pairs;
+    for (const auto& job : outcome.jobs)
+      if (!job.skipped && job.dup_of < 0) pairs.insert({job.a, job.e});
+    bench.check_eq("distinct (A, E) pairs of the set", static_cast<uint64_t>(wanted), pairs.size(), what);
+
+    check_hidden_found(bench, outcome, set.hidden);
+    check_hit_order(bench, outcome, what);
+    check_counters(bench, outcome, run, what);
+    check_starts(bench, outcome, takes, run, what);
+    const LlrReads read = check_set_reads(bench, outcome, reads, what);
+    std::printf("  %s: %d jobs, %d hits, %d LLR reads, %s the %d store entries\n", what, outcome.decoded,
+                static_cast<int>(outcome.hits.size()), read.reads,
+                wanted > store_entries(bench) ? "more pairs than" : "within", store_entries(bench));
+  }
   sw.check_end();
 }
 

@@ -803,7 +803,7 @@ kept out of the dispatch decision for timing. A job uses its entry from
 dispatch until it starts or is dropped. A construction is not tied to a ring
 and always completes, so an abort never leaves a partial entry.
 
-A dispatched job reads no LLRs from memory when, as rate recovery takes it, an
+LLR sharing (R) is specified below and is not built in this revision, whose rate recovery reads the LLRs of every job from memory. The port checks below allow both. A dispatched job reads no LLRs from memory when, as rate recovery takes it, an
 earlier job of the same ring with the same LLR address, E, N and rate-matching
 mode holds a buffer that is not freed in that cycle. The other DCI sizes of one
 candidate are the usual case, because their recovered LLRs are the same. The
@@ -1058,7 +1058,7 @@ to 5.7% of the window.
 The model then added the features below to release 1.1, each alone and in
 combinations, for a rework of the feed. The rework aims at 92% busy on both
 mixes in every order, which the model must show as 94% to allow for its error
-on the high side. Of these features, B64, G1, E8 and R are built (section 2.2
+on the high side. Of these features, B64, G1 and E8 are built, and R is specified but not built in this revision (section 2.2
 and the rules above), and the others are not.
 
 ====== ===========================================================================
@@ -1108,7 +1108,7 @@ E8 or E16                                     86.8%  92.6%  7        72.9%  81.1
 P                                             86.8%  92.6%  7        72.4%  79.9%  42
 R                                             86.8%  92.6%  7        86.5%  90.8%  29
 F32, G1, B64, E8, R (chosen for the design)   89.9%  94.7%  3        89.9%  94.9%  6
-G1, B64, E8, R (built)                        87.4%  93.7%  6        87.8%  93.1%  13
+G1, B64, E8, R (modelled)                    87.4%  93.7%  6        87.8%  93.1%  13
 F32, B64, E8, R                               88.9%  95.1%  4        87.1%  94.1%  8
 F32, G1, E8, R                                89.6%  94.7%  3        89.2%  94.8%  7
 F32, G1, B64, R                               89.9%  94.7%  3        88.5%  93.6%  11
@@ -1134,7 +1134,7 @@ at most 2.8% of an engine on the test mix and 5.4% on the search mix, the start
 of a loaded job at most 1.6%, and an engine with no job given to it while jobs
 remain to be dispatched at most 4.3% on the search mix.
 
-F32, G1, B64, E8 and R were chosen for the design, and all but F32 are built.
+F32, G1, B64, E8 and R were chosen for the design. B64, G1 and E8 are built. R and F32 are not built in this revision.
 G1, B64, E8 and R give lowest figures of 87.4% and 87.8% in the model. Of the
 combinations whose lowest figure on both mixes is within 0.5 points of the
 best, the chosen one has the fewest figures below 92% (9 of 84), and lowest

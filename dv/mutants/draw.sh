@@ -4,12 +4,14 @@
 # Draw RTL lines and faults for the mutant table
 # =============================================================================
 #
-# Usage: dv/mutants/draw.sh [-c] [-p] [-n COUNT] [-s SEED] [-t TEST] FILE...
+# Usage: dv/mutants/draw.sh [-c] [-r REV] [-p] [-n COUNT] [-s SEED] [-t TEST] FILE...
 #
 # Lines are drawn once with shuf from a fixed random source, half of them on
 # control logic where the files allow it. With -c only the lines changed
 # since the table was last committed are drawn, in the working tree, and
-# every line of a file that git does not track yet. -p prints the rows and
+# every line of a file that git does not track yet. -r REV draws the lines
+# changed since REV instead, for changes that reached the table in a merge
+# before their rows were drawn. -p prints the rows and
 # leaves the table as it is. Each drawn line gets the first
 # fault of the operator list, taken in turn from the row's id, that applies
 # to it. Rows are appended to mutants.csv. TEST defaults to the unit test of
@@ -23,11 +25,16 @@ count=10
 seed=shumen
 test_name=
 changed=0
+base=
 print_only=0
 
-while getopts "cpn:s:t:" option; do
+while getopts "cr:pn:s:t:" option; do
   case $option in
     c) changed=1 ;;
+    r)
+      changed=1
+      base=$OPTARG
+      ;;
     p) print_only=1 ;;
     n) count=$OPTARG ;;
     s) seed=$OPTARG ;;
@@ -54,7 +61,7 @@ random_source() {
 # =============================================================================
 
 # the lines that -c keeps, one number a line in $work/<n>.lines
-table_commit=$(git log -1 --format=%H -- dv/mutants/mutants.csv)
+table_commit=${base:-$(git log -1 --format=%H -- dv/mutants/mutants.csv)}
 index=0
 for file in "$@"; do
   index=$((index + 1))

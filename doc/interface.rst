@@ -1108,7 +1108,7 @@ E8 or E16                                     86.8%  92.6%  7        72.9%  81.1
 P                                             86.8%  92.6%  7        72.4%  79.9%  42
 R                                             86.8%  92.6%  7        86.5%  90.8%  29
 F32, G1, B64, E8, R (chosen for the design)   89.9%  94.7%  3        89.9%  94.9%  6
-G1, B64, E8, R (modelled)                    87.4%  93.7%  6        87.8%  93.1%  13
+G1, B64, E8, R (modelled)                     87.4%  93.7%  6        87.8%  93.1%  13
 F32, B64, E8, R                               88.9%  95.1%  4        87.1%  94.1%  8
 F32, G1, E8, R                                89.6%  94.7%  3        89.2%  94.8%  7
 F32, G1, B64, R                               89.9%  94.7%  3        88.5%  93.6%  11

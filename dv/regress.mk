@@ -116,7 +116,7 @@ define regress_busy
 for build in $(HARNESS_BUILDS); do for test in $(REGRESS_PERF); do \
   logs=$$(ls $(foreach seed,$(REGRESS_PERF_SEEDS),$(REGRESS_DIR)/harness/$$build/$$test/seed$(seed).log) 2>/dev/null); \
   awk -v test=$$test -v build=$$build ' \
-    /FIGURE engine busy fraction/ { \
+    /FIGURE engine busy/ && !/, idle / { \
       for (i = 2; i <= NF; i++) if ($$i == "target") value = $$(i - 1) + 0; \
       if (!count || value < lowest) { lowest = value; where = FILENAME; sub(/.*\//, "", where); sub(/\.log$$/, "", where) } \
       if (value < 92) below++; \

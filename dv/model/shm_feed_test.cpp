@@ -1014,6 +1014,8 @@ int main(int argc, char** argv) {
       for (int m = 0; m < 2; m++) rows.push_back({legacy[v], kTestMix, rule, m, {}});
   const auto feature_list = feature_sets();
   for (unsigned features : feature_list) add_features(features);
+  const unsigned built = kGap1 | kBurst64 | kStore8;
+  if (std::find(feature_list.begin(), feature_list.end(), built) == feature_list.end()) add_features(built);
   run_rows(0);
 
   // The choice: the least work of the sets at 94% or more on both mixes, or
@@ -1081,6 +1083,17 @@ int main(int argc, char** argv) {
                   "%.1f%%), %s 94%%, %d runs of %d under 92%%, estimated work %.1f.\n",
                feature_variant(chosen).name.c_str(), 100 * chosen_lowest, 100 * mix_lowest(chosen, 0),
                100 * mix_lowest(chosen, 1), reached ? "at least" : "below", under_both(chosen), 4 * seeds, chosen_work);
+  auto lowest_at = [&](unsigned features, int mix, int mem) {
+    double lowest = 2;
+    for (const auto& row : rows)
+      if (row.variant.features == features && row.variant.name.rfind("V", 0) != 0 && row.mix == mix && row.mem == mem)
+        lowest = std::min(lowest, summarize(row).lowest);
+    return lowest;
+  };
+  std::fprintf(f, "\nBuilt: %s, lowest at random latency %.1f%% on the test mix and %.1f%% on the search mix, "
+                  "at fixed latency 150 %.1f%% and %.1f%%.\n",
+               feature_variant(built).name.c_str(), 100 * lowest_at(built, 0, 0), 100 * lowest_at(built, 1, 0),
+               100 * lowest_at(built, 0, 1), 100 * lowest_at(built, 1, 1));
   std::fprintf(f, "\nFeatures, lowest busy at random latency: each alone on release 1.1 (test mix %.1f%%, search mix "
                   "%.1f%%), and the choice without it.\n\n| Feature | Work | Alone, test | Alone, search | "
                   "Without, test | Without, search | Loss | Loss a unit |\n|---|---|---|---|---|---|---|---|\n",

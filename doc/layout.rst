@@ -29,8 +29,8 @@ field of ``shm_cfg_t`` reduces it without removing a feature. The engine is
 laid out whole at 267,000 cells as the small build ships it, engine 0 with its
 sort and CRC units, and its two stage memories on 24 register-file macros.
 shm_top was not laid out, because the small build holds about 597,000 cells
-(``make synth``). The construction store is laid out whole at 2,200 cells
-around its four register files. The other counts are those of each layout's own synthesis in
+(``make synth``). The construction store is laid out whole at 4,000 cells
+around the eight register files of the large build. The other counts are those of each layout's own synthesis in
 ``make pnr``.
 
 The layouts and their configurations are listed in the table below. Fields
@@ -42,7 +42,7 @@ Layout      Top            Configuration                                    Laid
 regs        shm_regs       SHM_CFG_LARGE                                    whole
 dma         shm_dma        SHM_CFG_LARGE                                    whole
 cons        shm_cons       SHM_CFG_LARGE                                    whole
-store       shm_cons_store SHM_CFG_LARGE, four fakeregfile_128x64 macros    whole
+store       shm_cons_store SHM_CFG_LARGE, eight fakeregfile_128x64 macros   whole
 rrec        shm_rrec       SHM_CFG_LARGE (two engines, 7 LLR buffers)       whole
 search      shm_search     SHM_CFG_LARGE                                    whole
 enc         shm_enc        SHM_CFG_LARGE                                    whole
@@ -135,12 +135,12 @@ Layout      Synthesis Cells    Area (um2) Utilization  DRC   Unrouted   Equivale
 =========== ========= ======== ========== ============ ===== ========== =============
 regs        17,968    22,911   2,961      45.6%        0     0          proved
 dma         20,008    27,973   3,510      48.7%        0     0          proved (1)
-cons        22,808    25,680   3,041      42.8%        0     0          proved
-store       2,216     5,570    1,653      23.1%        0     0          proved
+cons        22,602    25,508   3,034      42.9%        0     0          proved
+store       3,950     10,203   3,223      23.0%        0     0          proved
 rrec        119,577   136,883  18,664     42.9%        0     0          proved
-search      91,357    121,838  16,499     47.4%        0     0          proved
+search      90,407    127,523  17,020     48.9%        0     0          proved
 enc         123,521   150,879  20,258     44.6%        0     0          proved
-scl         266,599   341,227  43,490     46.0%        0     0          proved
+scl         267,950   340,793  43,432     45.7%        0     0          proved
 =========== ========= ======== ========== ============ ===== ========== =============
 
 (1) The strict check of dma gave no answer. Its reference holds unknown
@@ -155,37 +155,41 @@ Layout      WC setup         WC hold        BC setup         BC hold
 =========== ================ ============== ================ ==============
 regs        695.5 / 0.0      42.3 / 0.0     1,358.8 / 0.0    15.4 / 0.0
 dma         775.7 / 0.0      54.9 / 0.0     1,127.5 / 0.0    13.1 / 0.0
-cons        1,021.8 / 0.0    46.4 / 0.0     1,372.9 / 0.0    10.6 / 0.0
-store       901.7 / 0.0      48.0 / 0.0     1,190.7 / 0.0    15.3 / 0.0
+cons        1,014.9 / 0.0    47.1 / 0.0     1,375.0 / 0.0    11.0 / 0.0
+store       428.7 / 0.0      56.5 / 0.0     965.8 / 0.0      15.1 / 0.0
 rrec        691.6 / 0.0      56.8 / 0.0     1,091.0 / 0.0    14.8 / 0.0
-search      146.8 / 0.0      50.0 / 0.0     830.9 / 0.0      11.7 / 0.0
+search      208.6 / 0.0      50.2 / 0.0     872.4 / 0.0      11.2 / 0.0
 enc         593.8 / 0.0      45.1 / 0.0     1,168.9 / 0.0    9.6 / 0.0
-scl         370.4 / 0.0      48.4 / 0.0     1,126.2 / 0.0    10.8 / 0.0
+scl         212.1 / 0.0      51.8 / 0.0     1,044.3 / 0.0    12.8 / 0.0
 =========== ================ ============== ================ ==============
 
 The synthesis cell counts are those of the layout's own synthesis run. The
 difference to the routed count is mostly hold buffers at BC and the taps.
 
 The area and utilization of scl include its 24 macros (2,451 um2). No
-layout had an antenna violation or an open. The regs, cons, store and search
-rows are those of this revision, laid out by ``make pnr`` (targets
-``pnr-regs``, ``pnr-cons``, ``pnr-store`` and ``pnr-search``, two cores,
-``PNR_CORES=2``), because their RTL changed. The rrec and enc rows are those
-of this revision too, laid out again by the targets ``pnr-rrec`` and
-``pnr-enc`` on three cores (``PNR_CORES=3``) after both units came to read the
-sub-block interleaver pattern from ``shm_pkg``. The dma row is that of this
-revision with its 64-beat LLR read bursts (``pnr-dma``, three cores,
-``PNR_CORES=3``). Its placement and routing took about 5 minutes and its
-equivalence about 7 on a machine shared with other runs. The store's core is
-sized at 20% utilization (``syn/config.mk``), so that its four register files
-fit two to a column. The scl row is that of the revision before the store,
-with fast decoding. Its RTL did not change since, and it was not laid out
-again. The engine layout of release 1.0 gave 132 power-grid warnings, each a
+layout had an antenna violation or an open. The scl, store, search and cons
+rows are those of this revision, laid out again by ``make pnr`` (targets
+``pnr-scl``, ``pnr-store``, ``pnr-search`` and ``pnr-cons``, two cores,
+``PNR_CORES=2``), because the engine now takes the job beside a decode in the
+decode's last cycle and starts it in the next, and the store holds eight
+entries in the large build, whose entry index ``shm_pkg`` gives to the search
+and construction units as well. The engine's WC setup slack
+fell from 370.4 to 212.1 ps with the earlier start. Its synthesis took 13
+minutes, placement and routing 9 and equivalence 3 on a machine shared with
+other runs, and the flow gave one power-grid warning, that the second macro
+grid found no instance. The store's core is sized at 20% utilization and 1.8
+times as high as wide (``syn/config.mk``), so that its eight register files fit
+four to a column. The regs row is that of release 1.1 (``pnr-regs``, two
+cores), and the rrec, enc
+and dma rows those of the revisions since release 1.1 in which their RTL last
+changed (``pnr-rrec``, ``pnr-enc`` and ``pnr-dma``, three cores). The rrec and
+enc units were laid out again after both came to read the sub-block
+interleaver pattern from ``shm_pkg``, and dma with its 64-beat LLR read
+bursts, whose placement and routing took about 5 minutes and equivalence about
+7. The engine layout of release 1.0 gave 132 power-grid warnings, each a
 missing VDD via from M4 to M5 on the M5 stripe at the right core edge beside
-the right column of register files. The engine
-layout of this revision gave none of these, and one warning that the macro
-grid found no instance. It took about 30 minutes on a machine shared with
-other runs.
+the right column of register files. Those of release 1.1 and of this revision
+gave none of these.
 
 The rrec and enc layouts of this revision gave the same figures as those
 before, and their synthesis the same cell counts, because only the place of

@@ -516,9 +516,35 @@ perf_busy_real        Engine busy fraction of each engine under the fast rule
 perf_busy_real_lat150 The same with a fixed read latency of 150 cycles
 store_pairs_overflow  Two N 512 decodes with EE_DIS hold both engines while
                       ten jobs of ten other (A, E) pairs are dispatched, more
-                      pairs than the four store entries. Every record against
+                      pairs than the store's entries (eight in the large
+                      build, four in the small). Every record against
                       the model, every DCI found, every job started exactly
                       once, its LLRs read once, and the engine counters
+store_eight_pairs     Two long decodes hold both engines while the jobs behind
+                      them bring the set to 5 to 8 distinct (A, E) pairs, as
+                      many as the large build's store holds, and then to 9 and
+                      12, each pair tried by one to three candidates. Every
+                      record against the model, every hidden DCI found, hits
+                      in candidate order, the engine counters, every job
+                      started exactly once and the set's LLR reads
+share_sizes           Search sets whose candidates carry two to four of the
+                      sizes A 20, 39, 60 and 100 at E values that give some
+                      sizes the same N and mode and others not, posted again
+                      with masks drawn anew. Records against the model, LLR
+                      reads checked by class (address, E, N and mode), so that
+                      the jobs of one class may share one read, and every job
+                      started exactly once
+share_llr_error       An SLVERR or DECERR on one byte of a candidate whose
+                      sizes fall in one class, in plans of clean, noisy,
+                      skipped and large-N candidates around it: the record by
+                      the expansion-order rule and the candidates after it
+                      decoded
+share_abort           Ring abort swept around the last R beat of the first
+                      candidate of a set whose sizes share at E 432, 864 and
+                      216: every job once in ring order with its code, and the
+                      restarted ring decodes the set again
+share_rings           A PBCH job and a search candidate on one LLR address:
+                      both records against the model
 perf_noise_fast_p1    perf_noise_p1 under the fast rule with its limit,
                       against the fast rule's full decode
 perf_noise_fast_p2    The same at p2

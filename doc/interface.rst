@@ -294,6 +294,10 @@ Offset Name          Access Reset       Fields
 
 BUILD reads 0x0008_2002 in the large build and 0x0008_0801 in the small build.
 
+Addresses 0x340 + 0x10 e are kept for ENG_RETRY of engine e (section 8.5),
+which this revision does not build. An access to them completes with SLVERR,
+as for any unmapped address.
+
 RING_BASE and RING_SIZE ignore writes while RING_CTRL.EN of their ring is set,
 and CPL_BASE and CPL_SIZE while CPL_CTRL.EN is set, whatever the values of
 CTRL.EN, STOPPED and ABORTING. A RING_SIZE or CPL_SIZE write of 0 is taken as 1
@@ -469,6 +473,9 @@ Word   Bits     Field
 6      [31:0]   Result address, 16-byte aligned
 ====== ======== ==============================================================
 
+Word 3 bits [11:10] of search-set and PBCH descriptors are kept for the start
+list of section 8.1, which this revision ignores.
+
 A PBCH descriptor completes with PARAM_ERR, and nothing is read or decoded, when
 E is not 864, N_ID is above 1,007, L_max is not 4, 8 or 64, or the result
 address is not 16-byte aligned.
@@ -529,7 +536,8 @@ Word   Bits     Field
 7               Reserved
 ====== ======== ==============================================================
 
-Payload bits at and above A are zero.
+Payload bits at and above A are zero. Word 0 bits [15:12] are kept for the
+list size of section 8.4 and are written as 0 in this revision.
 
 4.4 Completion record
 ---------------------
@@ -599,6 +607,9 @@ Word   Bits     Field
 1      [31:16]  Path metric of the decoded path
 2 to 3          Reserved
 ====== ======== ==============================================================
+
+Word 1 bits [15:12] are kept for the list size of section 8.4 and are written
+as 0 in this revision.
 
 4.6 UCI payload and coded bits
 ------------------------------
@@ -1730,3 +1741,337 @@ serves the encoder, so back-to-back small jobs complete about every 30 cycles
 (A = 20, E = 100). A two-block job whose payload read fails completes after
 the construction of its second block, with READ_ERR and no coded bit written.
 
+8. Adaptive list escalation
+===========================
+
+Escalation is specified in this revision and not built, so the block ignores
+the start-list field, writes the list-size field of every record as 0 and
+answers the ENG_RETRY addresses as unmapped.
+
+A job with escalation is decoded first with a list smaller than its list size.
+When that attempt fails its CRC, the engine decodes the job once more, from the
+same slot, at the job's list size. Most candidates that carry a DCI pass at the
+first attempt and cost only the splits of the small list, while the block error
+stays close to that of the full list. This is the adaptive decoder of Li, Chen
+and Liu ("An Adaptive Successive Cancellation List Decoder for Polar Codes with
+Cyclic Redundancy Check", IEEE Communications Letters, 2012) in its two-step
+form, applied to each job.
+
+8.1 Start list
+--------------
+
+Search-set and PBCH descriptors carry the start list in word 3, beside the list
+size code, at the position given in the table below.
+
+====== ======== ==============================================================
+Word   Bits     Field
+====== ======== ==============================================================
+3      [11:10]  START_LIST, start list code: 0 for none, 1, 2, 3 for start
+                lists of 1, 2, 4
+====== ======== ==============================================================
+
+A job has escalation when its start list is below its list size. A code of 0,
+which is the value that descriptors of release 1.1 hold, and a start list at
+or above the list size give no escalation. Such a job is decoded once at its
+list size, and every record it gives equals that of release 1.1 bit for bit.
+No value of the field makes a descriptor complete with PARAM_ERR.
+
+The start lists that escalate at each list size are listed in the table below.
+They are the same in both builds.
+
+========== ==========================
+List size  Start lists that escalate
+========== ==========================
+1          none
+2          1
+4          1, 2
+8          1, 2, 4
+========== ==========================
+
+8.2 Attempts
+------------
+
+A job with escalation is decoded in at most two attempts. The first attempt
+decodes at the start list and the second, the retry, at the job's list size.
+No job is decoded a third time, and no list between the two is tried. Each
+attempt follows sections 6.3 to 6.8 at its own list size and with its own
+metric limit (section 8.3). Its rule (fast, or bitwise when FAST_DIS is set),
+RNTIs, EE_DIS and every other field are those of the descriptor. An attempt at
+list 1 follows the list-1 rule of section 6.8, so every decision equals the SC
+decision function with ties to zero.
+
+The first attempt is final when it gives a hit, and its result is then the
+job's. Otherwise the retry condition of section 8.3 decides. A final first
+attempt without a hit gives the job's result as it stands, with no hit. A
+retried attempt's results are discarded whole. No hit, path, metric or
+early-exit flag of it reaches a record, ENG_JOBS or ENG_EARLY.
+
+The retry starts from the state of a job start (section 6.4) and decodes at the
+list size with the descriptor's limit, exactly as the job would be decoded
+without escalation. The result of a retried job therefore equals that of the
+same job without escalation in every field but LIST (section 8.4). The job's
+EARLY_EXIT, and its count in ENG_EARLY, follow the attempt whose result is the
+job's.
+
+8.3 Retry condition
+-------------------
+
+The first attempt decodes with the limit T1 and the retry with the descriptor's
+limit T. In this revision T1 equals T, and a T of 0 disables the limit in both
+attempts. A smaller list can cross T at a sort where the full list would not,
+so ``make accuracy`` decides whether T1 = T keeps the accuracy target at the
+first attempt (section 8.9). If it does not, this section will give T1 as a
+scaled value of T. Until that run, the first attempt uses the descriptor's T.
+
+The stop point of an attempt is the first point at which the early-exit test of
+section 6.6 (after a sort, and under the fast rule also after a node, section
+6.8) finds every surviving path failed, or finds the limit not 0 and m above
+it. The stop point is found whether or not EE_DIS is set. The first attempt is
+retried when it has a stop point at which every surviving path has failed and
+the limit is 0 or m is not above it. Such a stop point can be a distributed CRC
+bit at which every path fails or the last information bit, and in both cases no
+path passes the CRC for any enabled RNTI.
+
+Every other first attempt is final. An attempt whose m is above the limit at
+its stop point is final, also when every path has failed there. An attempt
+without a stop point has a path that passes the CRC, and it is final also when
+that path's metric is above the limit and the job is therefore not a hit.
+
+Under EE_DIS an attempt runs on past its stop point to its last bit, and the
+retry is decided by its stop point all the same. A path's metric never falls
+and a failed path stays failed, so the attempt ends without a hit in both
+cases, and EE_DIS changes only the decode time, EARLY_EXIT and ENG_EARLY, as in
+section 6.6. The choice of the attempt, and with it LIST and ENG_RETRY, never
+depends on EE_DIS.
+
+8.4 Records
+-----------
+
+Hit records and PBCH result records give the list size of the attempt that
+produced them, at the positions listed in the table below.
+
+======== ====== ======== =======================================================
+Record   Word   Bits     Field
+======== ====== ======== =======================================================
+Hit      0      [15:12]  LIST, list size of the attempt that produced the
+                         record (1, 2, 4 or 8), 0 for a job without escalation
+PBCH     1      [15:12]  LIST, as for the hit record
+======== ====== ======== =======================================================
+
+LIST is 0 for every job without escalation, so its records stay those of
+release 1.1. For a job with escalation LIST is the start list when the first
+attempt was final and the list size after a retry. A PBCH record that is not a
+hit carries LIST as well as EARLY_EXIT, and its other fields are zero as in
+section 4.5. A duplicate job gives no record of its own (section 5.4), and the
+record of the earlier job carries that job's LIST.
+
+8.5 Counters
+------------
+
+Engine e has the counter below at 0x300 + 0x10 e, beside the counters of
+section 3.1. It counts from reset and wraps at 2^32, as they do, and an access
+to it for an engine that the build does not have completes with SLVERR.
+
+====== ============= ====== =========== ==================================================
+Offset Name          Access Reset       Fields
+====== ============= ====== =========== ==================================================
++0x40  ENG_RETRY     RO     0x0         Retries started
+====== ============= ====== =========== ==================================================
+
+ENG_RETRY of engine 0 is at 0x340 and that of engine 1 at 0x350, addresses that
+are unmapped in release 1.1. A read in the cycle of an increment returns the
+value before it (section 3.2).
+
+The engine counters count a job with escalation as listed in the table below.
+
+=========== ====================================================================
+Counter     Counts
+=========== ====================================================================
+ENG_BUSY    Every cycle of both attempts and of the restart between them
+ENG_JOBS    The job once, when the search unit takes its result (section 6.6)
+ENG_EARLY   The job once, when the attempt whose result is the job's stopped
+            early
+ENG_RETRY   The retry once, in the cycle in which the engine restarts for it
+ENG_MOVED   As in section 5.6. A job that is decoding never moves, in either
+            attempt
+=========== ====================================================================
+
+A job whose LLR read failed has no attempt and is not counted in ENG_RETRY.
+The reference model gives the jobs that are retried, so the sum of ENG_RETRY
+over the engines follows from it at the ports, and its split between the
+engines is free. The cases below are the exceptions.
+
+* After an LLR read error in a search set, the jobs dispatched after the
+  failing job are decoded, retried by the same rule and counted (section 6.6).
+  Over such a set the sum is at least the number of retried jobs before the
+  failing one and at most the number of retried jobs of the whole set, and
+  within these bounds it is free.
+* For a job of an aborted ring, ENG_RETRY keeps a retry that started before
+  the first cycle of the abort and does not count one that would have started
+  after it. Whether it counts a retry whose restart falls in that cycle is
+  free.
+
+8.6 Engine
+----------
+
+The slot holds the job's LLRs, roles and node types until its last attempt
+ends, so a retry reads nothing from memory and needs no construction. The job's
+LLR buffer and its construction store entry are freed as in section 5.6, at the
+start of the first attempt at the latest, because a retry reads only the slot.
+At the restart the controller goes back to the root at the list size, and the
+pointer tables, path metrics, RNTI masks, CRC state and decided bits are cleared
+as at a job start, with one live path in slot 0 (section 6.4). The restart
+takes a few cycles, and the decode time stays free at the ports
+(section 6.6). The engine's predicted rest is set again at the restart, as at a
+job start, and the move rule of section 5.6 reads it as before.
+
+For a job with escalation the decode named in sections 5.6 and 6.6 runs from the
+start of the first attempt to the end of the last. The job's result enters the
+engine's result buffer and is offered to the search unit only when its last
+attempt ends, and its slot is freed then. The job in the other slot starts
+after that, by the rule of section 5.6. An LLR read error ends the job before
+its first attempt, and the engine returns the LLR error as in section 6.6.
+
+8.7 Meetings
+------------
+
+A retry meets other events with the outcomes listed in the table below.
+
+=============================================== ==================================================
+Meeting                                         Outcome
+=============================================== ==================================================
+Abort of the job's ring during the first        The attempt stops at once and the engine drops
+attempt                                         the job (section 5.7). No retry runs, ENG_RETRY
+                                                does not count one, and the job completes once
+                                                by the rules of section 5.7
+Abort of the job's ring whose first cycle is    The engine drops the job and the retry does not
+the cycle of the restart                        run. Whether ENG_RETRY counts it is free
+Abort of the job's ring during the retry        The retry stops at once and the engine drops the
+                                                job. ENG_RETRY keeps its count, ENG_BUSY counts
+                                                the cycles of both attempts, and ENG_JOBS and
+                                                ENG_EARLY do not count the job
+Abort of the job's ring while the engine holds  As in section 5.7. The result is marked aborted
+the job's result                                and discarded, and ENG_RETRY keeps its count
+Abort of the other decode ring during a retry   The retry runs on. A job of that ring in the
+                                                other slot is dropped (section 5.7)
+Job waiting in the other slot during a retry    The job does not start when the first attempt
+                                                ends. It can move by the rule of section 5.6,
+                                                which reads the predicted rest set at the
+                                                restart, and otherwise starts after the last
+                                                attempt ends. A move never changes a record
+Result of an earlier job held in the engine's   The retry starts whatever the buffer holds,
+result buffer                                   because the first attempt leaves no result. The
+                                                job's one result enters the buffer after its
+                                                last attempt, in the room that its start
+                                                required (section 5.6)
+Result of the other engine offered during a     Independent. Jobs retire in the order in which
+retry                                           they entered the queue (section 5.6), so a
+                                                retry changes no record or completion order
+LLR read error of the job                       No attempt runs. The engine returns the LLR
+                                                error, counted in ENG_JOBS only
+LLR read error of an earlier job of the set     As in section 5.5. A later job that was
+                                                dispatched runs its attempts and is counted, and
+                                                its result is discarded
+Reset during either attempt or the restart      Every attempt, slot, buffer, store entry and
+                                                counter is cleared as by any reset (section
+                                                2.4), and ENG_RETRY reads 0
+Start list or list size that differs between    Each job decodes by the fields of its own
+consecutive jobs on one engine                  descriptor, which travel with the job into its
+                                                slot. Nothing of one job's attempts reaches the
+                                                next job, which starts from the state of
+                                                section 6.4
+Duplicate job (section 5.4)                     Never decoded, also when the earlier job was
+                                                retried, and its result is the earlier job's. A
+                                                retry is part of one job and not a second
+                                                decode of its LLRs. It reads no LLR from memory,
+                                                so the read checks of section 5.6 hold
+EE_DIS set                                      The retry is decided at the stop point
+                                                (section 8.3). Only the decode time, EARLY_EXIT
+                                                and ENG_EARLY change
+=============================================== ==================================================
+
+8.8 Cycle budget
+----------------
+
+The cycles of a job that needs the retry are estimated by the plan in the table
+below, for N 512, K 164, E 864 and list size 8 under the fast rule with early
+exit disabled. The list-8 decode alone was measured by ``make perf``. The first attempt and the sum are estimates from a walk of the code (12
+repetition, 11 rate-1 and 12 SPC nodes, 119 sorts at list 8 against 35 at
+list 2, four cycles a sort), and the restart adds a few cycles to the sum. The
+figures of the reference model and of ``make perf`` will replace the estimates
+once escalation is built.
+
+=============================================== ============= =============
+Decode                                          Large build   Small build
+=============================================== ============= =============
+List 8 alone (``make perf``)                    743           1,063
+First attempt at list 2 (estimate)              about 407     about 764
+Both attempts, list 2 then list 8 (estimate)    about 1,150   about 1,830
+Per-candidate limit                             1,800         2,200
+=============================================== ============= =============
+
+The per-candidate limits of the requirements must hold for a candidate that
+fails both attempts, at every start list. The plan gives no estimate for start
+lists 1 and 4, so ``make perf`` measures them (section 8.9). An attempt at
+list 1 walks every node but rate-0 ones down to its leaves (section 6.8), so a
+start list of 1 may cost hit candidates more cycles than it saves. If ``make
+perf`` shows that, start list 2 is the recommended setting. At K 64 (A 40) a
+list-2 attempt saves only about 140 of some 440 cycles, about 68% of the list-8
+decode (estimate), so the plan's aim for hit candidates is tight there.
+
+The plan gives no estimate under the bitwise rule. Its sort loop takes the same
+four cycles at every list size of 2 and above (section 6.4), so a bitwise
+attempt takes about as long as the bitwise list-8 decode (1,588 cycles in the
+large build and 1,908 in the small build, ``make perf``), and a bitwise job
+that fails both attempts takes about twice that. The per-candidate limits are
+therefore expected to be missed with FAST_DIS set and a start list in use. A
+job that must meet them under the bitwise rule is given a start list code of 0.
+
+8.9 Figures
+-----------
+
+``make accuracy`` and ``make perf`` report the figures listed in the table
+below once escalation is built. None of them has been run, because escalation
+is not built. The targets are those of the requirements, except the aim for
+hit candidates, which is the plan's. Every figure is taken at list size 8, and
+all but the first under the fast rule.
+
+=============================================== ===================== ==================
+Figure                                          Target                Make target
+=============================================== ===================== ==================
+Cycles of a candidate that fails both attempts, 1,800 large,          ``make perf``
+N 512, K 164, list size 8, early exit           2,200 small
+disabled, start lists 1, 2 and 4, each rule,
+both builds
+Mean decode cycles of hit candidates 1 dB above 75% of the list-8     ``make perf``
+the list-8 1% block-error point of each K, at   decode at most, with
+N 512, E 864, K 64 and K 164, start lists 1     the better start list
+and 2 against list 8 without escalation         (the plan's aim)
+Noise-only mean decode time over both attempts  70% at most           ``make perf``
+against the full list-8 decode, A 40, start
+lists 1 and 2, at P1, P2 and P3 with the E and
+prescribed limit of each point (section 6.6)
+Engines busy, the busy tests of section 5.6     92% (large build)     ``make perf``
+with start list 2, both orders
+Es/N0 of 1% block error, N 512, E 864, K 64,    0.3 dB at most from   ``make accuracy``
+K 164, start lists 1 and 2, early exit off and  the floating-point
+at the P1 and P2 limits with T1 = T, gap to the list-8 decoder
+floating-point list-8 decoder
+Share of frames that needed the retry at those  none                  ``make accuracy``
+points
+Mean count of paths whose CRC is checked at the none                  ``make accuracy``
+end of an attempt, per noise-only candidate
+over both attempts, and the false-alarm rate
+that follows, start lists 1 and 2 against
+list 8 without escalation
+=============================================== ===================== ==================
+
+The noise-only target is already missed at P1 without escalation (section 6.6),
+and the plan expects it to hold at P2 and P3 with escalation.
+
+A false pass at the end of an attempt has a probability of about 2^-24 for
+each checked path and enabled RNTI, so a few thousand noise-only candidates
+expect far less than one and would report 0 with or without escalation. ``make
+accuracy`` therefore reports the mean count of checked paths and the rate that
+follows from it (that count times the enabled RNTIs times 2^-24), not a count
+of false alarms. The requirements set no target for it.

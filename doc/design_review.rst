@@ -56,7 +56,17 @@ a ring, duplicates, skipped jobs and jobs left undispatched after an error as
 sources, one address at two modes, LLR memory reused by software, buffers held
 by sources and sharers in both builds, a source that moves, a third job with
 one key, the store's reference counts with eight entries, and the start
-meeting a move or an abort.
+meeting a move or an abort. Adaptive list escalation (specification section 8)
+was reviewed in the same way from the requirements, the plan and the
+specification of release 1.1, with the node walk rebuilt from the NR
+reliability sequence at N 512 and K 164 (12 repetition, 11 rate-1 and 12 SPC
+nodes, and 119 sorts at list 8, 77 at list 4 and 35 at list 2), and findings
+64 to 67 come from that review. The cases worked and found to hold were aborts
+in mid-attempt and at a restart, LLR errors, the held result, list-1 starts, a
+start list at or above the list size, two RNTIs that disagree on a CRC bit,
+reset in mid-retry, the small build and a waiting job that moves during a
+retry. Escalation is not built, so none of the covering tests and runs of
+findings 64 to 67 exists yet.
 
 2. Findings
 ===========
@@ -649,6 +659,64 @@ be wrong or a target missed, and Minor otherwise.
        against 43.9, and says that sharing does not shorten the time for
        which buffers are held.
      - ``perf_busy_real``, ``make feed-model``
+   * - 64
+     - A retry after the metric limit. At P2 (limit 1,162), A 40, E 864 and
+       start list 2, a noise-only candidate that escalated by doubling ran
+       three attempts that each stopped near the same node, about 125% of a
+       full decode against the 70% target. A DCI whose list-2 attempt crosses
+       the limit ends with no hit, while with EE_DIS set the attempt runs on,
+       fails the CRC and the retry hits, so EE_DIS changed a record.
+     - Major
+     - Section 8.3: an attempt whose smallest metric is above the limit at its
+       stop point is final, and the stop point is tracked also under EE_DIS,
+       so that EE_DIS changes only the decode time, EARLY_EXIT and ENG_EARLY.
+       ``make accuracy`` decides whether the descriptor's limit keeps the
+       0.3 dB target at the first attempt, and otherwise the specification
+       scales it.
+     - Not yet run: escalation is not built. Planned: EE_DIS pairs of the
+       same frames with escalation on, bit-exact against the model,
+       ``make accuracy`` with escalation, and the noise-only tests over both
+       attempts
+   * - 65
+     - Buffers and store entries held until the last attempt. The two
+       decoding jobs hold 2 of the large build's 7 LLR buffers (1 of 3 in the
+       small build), and a set of four sizes at E 864 fills the store with
+       decoding jobs, so dispatch stops until a retry ends. An abort frees the
+       buffers only of jobs without a slot, so the buffer of a decoding job
+       leaks.
+     - Major
+     - Section 8.6: the buffer and the store entry are freed by the start of
+       the first attempt, as in release 1.1, and the retry reads only the
+       slot.
+     - Not yet run: escalation is not built. Planned: busy tests with
+       escalation on, an abort during a retry with the buffer and store counts
+       checked, and a set of four sizes
+   * - 66
+     - Doubling from list 2 through 4 to 8 takes about 1,725 cycles at N 512
+       and K 164 in the large build, 2.3 times the list-8 decode, and about
+       2,796 in the small build, above the 2,200 of the requirements. At A 40
+       a list-2 attempt is about 68% of the list-8 decode, not 55 to 65%, and
+       K 164 at P2 lies 1.4 dB below its 1% point, so a list-2 block error
+       well under 10% does not hold there.
+     - Medium
+     - Section 8.2: two steps, the start list and then the list size (about
+       1,150 cycles large and 1,830 small, section 8.8). The aim for hit
+       candidates is judged 1 dB above each K's list-8 1% point, at K 64 and
+       K 164 (section 8.9).
+     - Not yet run: escalation is not built. Planned: ``make perf`` cycles of
+       a candidate that fails both attempts in both builds, and the hit cycles
+       at K 64 and K 164
+   * - 67
+     - False alarms cannot be measured as planned. A false pass has a
+       probability of about (checked paths x RNTIs x 2^-24) per decode, so a
+       few thousand noise-only candidates expect about 0.003 false passes
+       with or without escalation, and both runs would report 0.
+     - Minor
+     - Section 8.9: ``make accuracy`` reports the mean count of CRC-checked
+       paths per noise-only candidate over both attempts and the false-alarm
+       rate that follows.
+     - Not yet run: escalation is not built. Planned: the ``make accuracy``
+       report
 
 3. Specification check
 ======================

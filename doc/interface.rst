@@ -1069,8 +1069,9 @@ to 5.7% of the window.
 The model then added the features below to release 1.1, each alone and in
 combinations, for a rework of the feed. The rework aims at 92% busy on both
 mixes in every order, which the model must show as 94% to allow for its error
-on the high side. Of these features, B64, G1 and E8 are built, and R is specified but not built in this revision (section 2.2
-and the rules above), and the others are not.
+on the high side. Of these features, B64, G1 and E8 are built, R is specified
+but not built in this revision (section 2.2 and the rules above), and the
+others are not.
 
 ====== ===========================================================================
 Name   Feature in the model
@@ -1120,6 +1121,7 @@ P                                             86.8%  92.6%  7        72.4%  79.9
 R                                             86.8%  92.6%  7        86.5%  90.8%  29
 F32, G1, B64, E8, R (chosen for the design)   89.9%  94.7%  3        89.9%  94.9%  6
 G1, B64, E8, R (modelled)                     87.4%  93.7%  6        87.8%  93.1%  13
+G1, B64, E8 (built)                           87.4%  93.7%  6        72.7%  81.8%  42
 F32, B64, E8, R                               88.9%  95.1%  4        87.1%  94.1%  8
 F32, G1, E8, R                                89.6%  94.7%  3        89.2%  94.8%  7
 F32, G1, B64, R                               89.9%  94.7%  3        88.5%  93.6%  11
@@ -1145,8 +1147,10 @@ at most 2.8% of an engine on the test mix and 5.4% on the search mix, the start
 of a loaded job at most 1.6%, and an engine with no job given to it while jobs
 remain to be dispatched at most 4.3% on the search mix.
 
-F32, G1, B64, E8 and R were chosen for the design. B64, G1 and E8 are built. R and F32 are not built in this revision.
-G1, B64, E8 and R give lowest figures of 87.4% and 87.8% in the model. Of the
+F32, G1, B64, E8 and R were chosen for the design. B64, G1 and E8 are built,
+and R and F32 are not built in this revision. The built combination gives
+lowest figures of 87.4% and 72.7% in the model, and with R added 87.4% and
+87.8%. Of the
 combinations whose lowest figure on both mixes is within 0.5 points of the
 best, the chosen one has the fewest figures below 92% (9 of 84), and lowest
 figures closer than that depend on where the seeds place their hits rather

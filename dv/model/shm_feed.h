@@ -30,7 +30,16 @@ struct Job {
   int      cycles[2];    // engine cycles, fast and bitwise rule
   int      full[2];      // the same without early exit
   int      predict;      // remaining prediction at start, bitwise schedule
+
+  // first attempt of list escalation at kStartList, fast rule
+  int      first;        // engine cycles
+  int      first_full;   // the same without early exit
+  bool     first_hit;
+  bool     first_limit;  // final because the smallest metric rose above the limit
+  bool     retry;        // decoded again at list 8 from the same slot
 };
+
+constexpr int kStartList = 2;
 
 struct Settings {
   double fast_offset = 0;   // added to the schedule's fast decode cycles
@@ -44,6 +53,18 @@ enum MixKind { kTestMix = 0, kSearchMix = 1 };
 
 // calibrate the decode offsets against the measured fast full decode
 void calibrate(double* fast, double* bitwise);
+
+// Full fast decodes of N 512, K 164 at list 8 and at kStartList, on the node
+// walk of a build with `elements` f/g elements a path, offset so that list 8
+// takes the measured cycles of that build.
+struct FullDecodes {
+  double walk8, walk_start;  // node walk alone
+  double list8, start;       // with the offset
+};
+FullDecodes full_decodes(int elements, double measured);
+
+constexpr double kMeasuredLarge = 743;   // make perf, large build
+constexpr double kMeasuredSmall = 1063;  // make perf, small build
 
 // order 0 aggregation-level order, 1 shuffled; bitwise decodes only when asked
 std::vector<Job> make_jobs(MixKind kind, int seed, int order, bool bitwise);

@@ -68,7 +68,7 @@ static int splits_of(int type, int M, int list) {
   }
 }
 
-static std::vector<double> fast_at(const Construction& c, int list) {
+static std::vector<double> fast_at(const Construction& c, int list, int elements = kElements) {
   std::vector<double> at(c.g.N);
   double t = 20;
   std::function<void(int, int)> walk = [&](int stage, int index) {
@@ -94,7 +94,7 @@ static std::vector<double> fast_at(const Construction& c, int list) {
       }
       return;
     }
-    const int step = (M / 2 + kElements - 1) / kElements;
+    const int step = (M / 2 + elements - 1) / elements;
     t += step;
     walk(stage - 1, 2 * index);
     t += step;
@@ -129,6 +129,18 @@ void calibrate(double* fast, double* bitwise) {
   g_settings.bit_offset  = g_settings.fast_offset;
 }
 
+// The offset holds what the walk leaves out (RAM latency, turnarounds), which
+// does not depend on the list size, so the start list takes the list-8 offset.
+FullDecodes full_decodes(int elements, double measured) {
+  const Construction c = construct(140, 864);
+  FullDecodes        full;
+  full.walk8      = fast_at(c, 8, elements).back();
+  full.walk_start = fast_at(c, kStartList, elements).back();
+  full.list8      = measured;
+  full.start      = full.walk_start + measured - full.walk8;
+  return full;
+}
+
 namespace {
 
 struct Candidate {
@@ -159,6 +171,31 @@ void decode_times(Job& job, const std::vector<uint8_t>& llrs, uint16_t rnti, boo
     job.cycles[rule]    = static_cast<int>(std::lround(at[res.stop_bit] + offset + extra));
     job.full[rule]      = static_cast<int>(std::lround(at.back() + offset));
     if (rule == 0) job.hit = res.hit;
+  }
+
+  // First attempt of escalation on the same bytes, timed on the start list's
+  // walk with the list-8 offset. It is retried only at a stop point where
+  // every path has failed and m is not above the limit.
+  {
+    DecodeJob dj{};
+    dj.llr_bytes    = llrs;
+    dj.A            = job.a;
+    dj.rnti[0]      = rnti;
+    dj.rnti_en      = 1;
+    dj.list         = kStartList;
+    dj.ee_dis       = false;
+    dj.metric_limit = p3.limit_fast;
+    std::vector<SortRecord> trace;
+    const auto   channel = rate_recover(llrs.data(), job.e, c.g);
+    const auto   res     = decode_recovered(channel, c, dj, false, &trace);
+    const auto   at      = fast_at(c, kStartList);
+    const double extra   = res.stop_bit < c.g.N - 1 ? g_settings.exit_extra : 0;
+    const bool   above   = res.early_exit && dj.metric_limit != 0 && trace.back().smallest > dj.metric_limit;
+    job.first       = static_cast<int>(std::lround(at[res.stop_bit] + g_settings.fast_offset + extra));
+    job.first_full  = static_cast<int>(std::lround(at.back() + g_settings.fast_offset));
+    job.first_hit   = res.hit;
+    job.first_limit = above;
+    job.retry       = !res.hit && res.early_exit && trace.back().all_failed && !above;
   }
   if (!bitwise) {
     job.cycles[1] = job.cycles[0];

@@ -43,6 +43,7 @@ struct Variant {
   int  move_min      = 128;    // predicted rest above which a job moves
   bool prefer_stored = false;  // pick prefers a stored construction among equal N
   bool share_read    = false;  // a candidate's second job takes the first job's LLR bytes
+  bool escalate      = false;  // first attempt at kStartList, retry at list 8
   unsigned features  = 0;
 };
 
@@ -146,6 +147,7 @@ struct Outcome {
   int    dual_passes   = 0;
   int    drops         = 0;
   int    constructions = 0;
+  int    retries       = 0;
 };
 
 constexpr int  kEngines      = 2;
@@ -202,6 +204,7 @@ class Schedule {
     long start      = 0;
     long next_start = 0;
     long busy       = 0;
+    bool retrying   = false;
     int  moved_out  = 0;
   };
   struct Burst {
@@ -254,7 +257,7 @@ class Schedule {
   std::vector<uint8_t> cause_[kEngines];
   Outcome out_;
 
-  int  decode_cycles(int job) const { return jobs_[job].cycles[rule_]; }
+  int  decode_cycles(int job) const { return v_.escalate ? jobs_[job].first : jobs_[job].cycles[rule_]; }
   int  start_gap() const { return v_.start_gap >= 0 ? v_.start_gap : g_timing.start_gap; }
   int  stored(int job) const {
     for (size_t i = 0; i < store_.size(); i++)
@@ -297,7 +300,8 @@ int Schedule::remaining(int e) const {
   const Engine& en = eng_[e];
   if (en.decoding < 0) return 0;
   const Job& job     = jobs_[en.slots[en.decoding].job];
-  const double full  = job.full[rule_];
+  const bool   first = v_.escalate && !en.retrying;
+  const double full  = first && v_.tight ? job.first_full : job.full[rule_];
   const double spent = static_cast<double>(now_ - en.start);
   if (v_.tight) return static_cast<int>(std::max(0.0, full - spent) + 8);
   const double over  = 70.0 * job.N / 512;
@@ -524,6 +528,17 @@ void Schedule::engines() {
   for (int e = 0; e < kEngines; e++) {
     Engine& en = eng_[e];
     if (en.decoding >= 0 && now_ >= en.end) {
+      // The retry keeps the slot and restarts after the start gap, which
+      // counts as busy. The predicted rest starts again from here.
+      if (v_.escalate && !en.retrying && jobs_[en.slots[en.decoding].job].retry) {
+        en.retrying = true;
+        en.start    = now_;
+        en.end      = now_ + start_gap() + jobs_[en.slots[en.decoding].job].cycles[rule_];
+        en.busy += en.end - en.start;
+        out_.retries++;
+        continue;
+      }
+      en.retrying     = false;
       Slot& slot      = en.slots[en.decoding];
       done_[slot.job] = now_;
       slot            = Slot{};
@@ -1126,6 +1141,119 @@ int main(int argc, char** argv) {
                    100 * o.split[e][kTail], 100 * o.busy[1 - e]);
     }
   }
+  // =============================================================================
+  // Adaptive list escalation on the built feed
+  // =============================================================================
+
+  std::vector<Row> escalation;
+  for (int mix = 0; mix < 2; mix++)
+    for (int m = 0; m < 2; m++)
+      for (int on = 0; on < 2; on++) {
+        Variant variant  = feature_variant(built);
+        variant.escalate = on == 1;
+        escalation.push_back({variant, mix, 0, m, {}});
+      }
+  parallel_for(static_cast<int>(escalation.size()), threads, [&](int i) {
+    Row& row = escalation[i];
+    for (int order = 0; order < 2; order++) {
+      row.o[order].resize(seeds);
+      for (int s = 0; s < seeds; s++)
+        row.o[order][s] = run_one(row.variant, *memories[row.mem], sets[row.mix][2 * s + order], 0, s + 1, order);
+    }
+  });
+
+  const int restart = feature_variant(built).start_gap;
+  std::fprintf(f, "\nEscalation from list %d to list 8, fast rule, P3 limit. The first attempt is the reference "
+                  "model's list-%d decode of the job's own bytes, timed on the list-%d node walk with the list-8 "
+                  "offset. It is retried at list 8 when it stops where every path has failed and m is not above "
+                  "the limit. The retry restarts %d cycle%s after the first attempt ends (the start gap of %s), "
+                  "takes the job's list-8 decode time and counts as busy with the restart.\n\n",
+               kStartList, kStartList, kStartList, restart, restart == 1 ? "" : "s",
+               feature_variant(built).name.c_str());
+  std::fprintf(f, "| Mix | Jobs | Noise only | Ended by the limit | Retried | Other final | DCI jobs | Hit at list %d | "
+                  "Retried | DCIs decoded | Retry share %% |\n|---|---|---|---|---|---|---|---|---|---|---|\n",
+               kStartList);
+  for (int mix = 0; mix < 2; mix++) {
+    int jobs = 0, noise = 0, limit = 0, noise_retry = 0, dci = 0, dci_first = 0, dci_retry = 0, decoded = 0;
+    for (const auto& set : sets[mix])
+      for (const auto& job : set) {
+        jobs++;
+        if (job.dci) {
+          dci++;
+          dci_first += job.first_hit;
+          dci_retry += job.retry;
+          decoded += job.first_hit || (job.retry && job.hit);
+        } else {
+          noise++;
+          limit += job.first_limit;
+          noise_retry += job.retry;
+        }
+      }
+    std::fprintf(f, "| %s | %d | %d | %d | %d | %d | %d | %d | %d | %d | %.1f |\n", kMixName[mix], jobs, noise, limit,
+                 noise_retry, noise - limit - noise_retry, dci, dci_first, dci_retry, decoded,
+                 100.0 * (noise_retry + dci_retry) / jobs);
+  }
+
+  std::fprintf(f, "\nMean decode cycles by N, of noise-only jobs and of jobs hiding a DCI: list 8 alone, the first "
+                  "attempt, and both attempts with the restart.\n\n| Mix | N | Noise, list 8 | Noise, first attempt | "
+                  "Noise, both attempts | DCI, list 8 | DCI, both attempts |\n|---|---|---|---|---|---|---|\n");
+  for (int mix = 0; mix < 2; mix++)
+    for (int n = 0; n < 3; n++) {
+      double list8[2] = {}, first = 0, both[2] = {}, count[2] = {};
+      for (const auto& set : sets[mix])
+        for (const auto& job : set) {
+          if (job.n_log != 7 + n) continue;
+          const int kind = job.dci;
+          list8[kind] += job.cycles[0];
+          both[kind] += job.first + (job.retry ? restart + job.cycles[0] : 0);
+          count[kind]++;
+          if (!job.dci) first += job.first;
+        }
+      std::fprintf(f, "| %s | %d | %.1f | %.1f | %.1f | %.1f | %.1f |\n", kMixName[mix], 128 << n,
+                   list8[0] / count[0], first / count[0], both[0] / count[0], list8[1] / count[1],
+                   both[1] / count[1]);
+    }
+
+  for (int m = 0; m < 2; m++) {
+    std::fprintf(f, "\n%s, %s, seeds 1 to %d in both orders: lowest-engine busy with and without escalation "
+                    "(lowest, mean, counts under the model's 94%% design bound and under 92%% of %d), retries a "
+                    "run, and the largest share of each idle cause of the lowest engine.\n\n",
+                 feature_variant(built).name.c_str(), kMemoryName[m], seeds, 2 * seeds);
+    std::fprintf(f, "| Mix | Escalation | Lowest %% | Lowest at | Mean %% | Under 94 | Under 92 | Retries a run | "
+                    "Tail | Loading | Ready waiting | No slot |\n|---|---|---|---|---|---|---|---|---|---|---|---|\n");
+    for (const auto& row : escalation) {
+      if (row.mem != m) continue;
+      const Summary s = summarize(row);
+      int    under94  = 0;
+      double retries  = 0;
+      for (int order = 0; order < 2; order++)
+        for (const auto& o : row.o[order]) {
+          under94 += o.lowest < 0.94;
+          retries += o.retries / (2.0 * seeds);
+        }
+      std::fprintf(f, "| %s | %s | %.1f | seed %d %s | %.1f | %d | %d | %.1f | %.1f | %.1f | %.1f | %.1f |\n",
+                   kMixName[row.mix], row.variant.escalate ? "from list 2" : "none", 100 * s.lowest, s.at_seed,
+                   s.at_order ? "random" : "aggregation", 100 * s.mean, under94, s.under, retries,
+                   100 * s.worst[kTail], 100 * s.worst[kFill], 100 * s.worst[kStart], 100 * s.worst[kFeed]);
+    }
+  }
+
+  // A candidate failing both attempts runs both whole, early exit off.
+  const FullDecodes large = full_decodes(32, kMeasuredLarge);
+  const FullDecodes small = full_decodes(8, kMeasuredSmall);
+  std::fprintf(f, "\nCandidate failing both attempts, N 512, K 164, list %d then list 8, early exit off, fast rule, "
+                  "restart %d cycle%s. Each build's list-8 decode is the measured figure, and its list-%d attempt is "
+                  "the node walk at that build's f/g elements with the same offset.\n\n",
+               kStartList, restart, restart == 1 ? "" : "s", kStartList);
+  std::fprintf(f, "| Build | Walk, list 8 | Walk, list %d | List 8 | List %d | Both attempts | Limit |\n"
+                  "|---|---|---|---|---|---|---|\n",
+               kStartList, kStartList);
+  for (int b = 0; b < 2; b++) {
+    const FullDecodes& d = b ? small : large;
+    std::fprintf(f, "| %s | %.0f | %.0f | %.0f | %.0f | %.0f | %d |\n", b ? "small (P 8)" : "large (P 32)", d.walk8,
+                 d.walk_start, d.list8, d.start, d.start + restart + d.list8, b ? 2200 : 1800);
+  }
+
   if (f != stdout) std::fclose(f);
   return 0;
 }

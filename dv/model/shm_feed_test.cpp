@@ -1170,31 +1170,45 @@ int main(int argc, char** argv) {
                   "takes the job's list-8 decode time and counts as busy with the restart.\n\n",
                kStartList, kStartList, kStartList, restart, restart == 1 ? "" : "s",
                feature_variant(built).name.c_str());
-  std::fprintf(f, "| Mix | Jobs | Noise only | Ended by the limit | Retried | Other final | DCI jobs | Hit at list %d | "
-                  "Retried | DCIs decoded | Retry share %% |\n|---|---|---|---|---|---|---|---|---|---|---|\n",
+  std::fprintf(f, "| Mix and jobs | Count | Hit at list %d | Ended by the limit | Retried | Final otherwise | Retried %% |\n"
+                  "|---|---|---|---|---|---|---|\n",
                kStartList);
+  const char* const kind_name[4] = {"noise-only candidate", "other size of a DCI candidate", "hiding a DCI",
+                                    "every job"};
   for (int mix = 0; mix < 2; mix++) {
-    int jobs = 0, noise = 0, limit = 0, noise_retry = 0, dci = 0, dci_first = 0, dci_retry = 0, decoded = 0;
-    for (const auto& set : sets[mix])
+    int count[4] = {}, hit[4] = {}, limit[4] = {}, retried[4] = {};
+    for (const auto& set : sets[mix]) {
+      std::vector<bool> carries(set.size());
+      for (const auto& job : set)
+        if (job.dci) carries[job.candidate] = true;
       for (const auto& job : set) {
-        jobs++;
-        if (job.dci) {
-          dci++;
-          dci_first += job.first_hit;
-          dci_retry += job.retry;
-          decoded += job.first_hit || (job.retry && job.hit);
-        } else {
-          noise++;
-          limit += job.first_limit;
-          noise_retry += job.retry;
+        const int kind = job.dci ? 2 : carries[job.candidate] ? 1 : 0;
+        for (int k : {kind, 3}) {
+          count[k]++;
+          hit[k] += job.first_hit;
+          limit[k] += job.first_limit;
+          retried[k] += job.retry;
         }
       }
-    std::fprintf(f, "| %s | %d | %d | %d | %d | %d | %d | %d | %d | %d | %.1f |\n", kMixName[mix], jobs, noise, limit,
-                 noise_retry, noise - limit - noise_retry, dci, dci_first, dci_retry, decoded,
-                 100.0 * (noise_retry + dci_retry) / jobs);
+    }
+    for (int k = 0; k < 4; k++) {
+      if (count[k] == 0) continue;
+      std::fprintf(f, "| %s, %s | %d | %d | %d | %d | %d | %.1f |\n", kMixName[mix], kind_name[k], count[k], hit[k],
+                   limit[k], retried[k], count[k] - hit[k] - limit[k] - retried[k], 100.0 * retried[k] / count[k]);
+    }
+  }
+  for (int mix = 0; mix < 2; mix++) {
+    int dci = 0, decoded = 0;
+    for (const auto& set : sets[mix])
+      for (const auto& job : set) {
+        dci += job.dci;
+        decoded += job.dci && (job.first_hit || (job.retry && job.hit));
+      }
+    std::fprintf(f, "%s%s with escalation: %d of %d hidden DCIs decoded.\n", mix ? "" : "\n", kMixName[mix], decoded,
+                 dci);
   }
 
-  std::fprintf(f, "\nMean decode cycles by N, of noise-only jobs and of jobs hiding a DCI: list 8 alone, the first "
+  std::fprintf(f, "\nMean decode cycles by N, of jobs without a DCI of their own size (noise) and of jobs hiding one (DCI): list 8 alone, the first "
                   "attempt, and both attempts with the restart.\n\n| Mix | N | Noise, list 8 | Noise, first attempt | "
                   "Noise, both attempts | DCI, list 8 | DCI, both attempts |\n|---|---|---|---|---|---|---|\n");
   for (int mix = 0; mix < 2; mix++)

@@ -73,6 +73,7 @@ rank-study: $(MODEL_BUILD)/shm_model_test
 
 # Outside CI. Schedule model of the decode feed in the busy test.
 FEED_MODEL_OUT ?= $(MODEL_BUILD)/feed_model.md
+FEED_THREADS   ?= 3
 FEED_SRCS      := $(MODEL_DIR)/shm_feed_mix_test.cpp $(MODEL_DIR)/shm_feed_test.cpp
 
 $(MODEL_BUILD)/shm_feed_test: $(MODEL_SRCS) $(MODEL_HDRS) $(FEED_SRCS) $(MODEL_DIR)/shm_feed.h
@@ -81,5 +82,5 @@ $(MODEL_BUILD)/shm_feed_test: $(MODEL_SRCS) $(MODEL_HDRS) $(FEED_SRCS) $(MODEL_D
 
 .PHONY: feed-model
 feed-model: $(MODEL_BUILD)/shm_feed_test
-	$(MODEL_BUILD)/shm_feed_test --seeds 21 --threads 3 --out $(FEED_MODEL_OUT)
+	$(MODEL_BUILD)/shm_feed_test --seeds 21 --threads $(FEED_THREADS) --out $(FEED_MODEL_OUT)
 	cat $(FEED_MODEL_OUT)

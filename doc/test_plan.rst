@@ -702,7 +702,24 @@ each feed resource, each variant's busy figure and idle split on seed 1, and the
 lowest and mean busy figure with the count below 92% over all seeds to
 ``$(BUILD_DIR)/model/feed_model.md``. It reports figures only and checks
 nothing. Its output is the source of the feed tables of specification section
-5.6.
+5.6. ``FEED_THREADS`` sets its thread count (3 by default), which does not
+change a figure.
+
+The same target runs the feed built in this revision (G1, B64 and E8) with
+adaptive list escalation from list 2 to list 8 on every job of both mixes
+(specification section 8). The first attempt of a job is the reference model's
+list-2 decode of the job's own bytes at the P3 limit, timed on the list-2 node
+walk with the list-8 offset. The job is retried when that attempt stops where
+every path has failed and the smallest metric is not above the limit
+(specification section 8.3). A retried job keeps its slot, restarts one cycle
+after its first attempt ends, as a job starts under G1, and then decodes for
+its list-8 time. The restart counts as busy, and the predicted rest is set
+again there. The model writes the retried jobs by kind, the mean decode cycles
+of both attempts, and the lowest and mean busy figures with the counts below
+94% and 92%, with and without escalation. It also writes the cycles of a
+candidate that fails both attempts at N 512 and K 164 with early exit off, in
+both builds. The small build's list-2 attempt is the node walk at eight f/g
+elements, with the offset that gives its measured list-8 decode.
 
 5. Seed regression
 ==================

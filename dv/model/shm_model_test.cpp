@@ -10,6 +10,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <fstream>
+#include <functional>
 #include <map>
 #include <set>
 #include <sstream>
@@ -1353,6 +1354,83 @@ void test_bitwise_kept() {
 }
 
 // =============================================================================
+// Adaptive list escalation
+// =============================================================================
+
+// One digest per rule over every field and sort of 192 decodes: lists 1 to 8,
+// DCIs and noise from -4 to 6 dB and the other LLR kinds, up to four RNTIs,
+// EE_DIS and limits drawn. adjust sets the job's start list.
+std::array<uint64_t, 2> release_digests(const std::function<void(DecodeJob&)>& adjust, int* frames, int* hits,
+                                        int* exits) {
+  const int sizes[][2] = {{12, 864}, {40, 864}, {140, 864}, {20, 50},  {1, 40},    {64, 100},
+                          {33, 120}, {57, 200}, {100, 180}, {80, 110}, {140, 200}, {40, 108}};
+  std::array<uint64_t, 2> out{};
+  *frames = *hits = *exits = 0;
+  for (int rule = 0; rule < 2; ++rule) {
+    Digest dg;
+    Draw   d(0xE5C0 + rule);
+    for (int f = 0; f < 192; ++f) {
+      const auto& s    = sizes[f % 12];
+      const int   A    = s[0], E = s[1];
+      const auto  a    = random_bits(d, A);
+      const auto  rnti = static_cast<uint16_t>(d.next());
+      const auto  code = (f % 5 == 4) ? random_bits(d, E) : encode_dci(a, rnti, E);
+      const auto  llr  = mixed_llr(d, code, f % 6);
+
+      DecodeJob job  = make_job(llr, A, 0, 1 << ((f / 12) % 4), d.range(0, 2) == 0);
+      const int slot = d.range(0, 3);
+      for (int t = 0; t < kRntis; ++t) job.rnti[t] = static_cast<uint16_t>(d.next());
+      job.rnti[slot]   = rnti;
+      job.rnti_en      = static_cast<uint8_t>(d.range(1, 15) | (1 << slot));
+      job.metric_limit = static_cast<uint16_t>(d.range(0, 2) ? d.range(1, 3000) : 0);
+      job.fast_dis     = rule == 0;
+      adjust(job);
+
+      const auto              c  = construct(A, E);
+      const auto              ch = rate_recover(llr.data(), E, c.g);
+      std::vector<SortRecord> trace;
+      const auto              res = decode_recovered(ch, c, job, false, &trace);
+      dg.add(res.hit);
+      dg.add(static_cast<uint64_t>(res.rnti_idx));
+      for (auto b : res.payload) dg.add(b);
+      dg.add(res.metric);
+      dg.add(res.early_exit);
+      dg.add(static_cast<uint64_t>(res.stop_bit));
+      for (auto b : res.u) dg.add(b);
+      for (int t = 0; t < 5; ++t) dg.add(static_cast<uint64_t>(res.nodes[t]));
+      dg.add(static_cast<uint64_t>(res.sorts));
+      for (const auto& r : trace) {
+        dg.add(static_cast<uint64_t>(r.bit));
+        dg.add(static_cast<uint64_t>(r.last));
+        for (auto p : r.parent) dg.add(static_cast<uint64_t>(p));
+        for (auto v : r.value) dg.add(v);
+        dg.add(r.smallest);
+        dg.add(r.all_failed);
+      }
+      ++*frames;
+      *hits += res.hit;
+      *exits += res.early_exit;
+    }
+    out[rule] = dg.h;
+  }
+  return out;
+}
+
+void test_escalation_off() {
+  // recorded from the model before escalation was added
+  const std::array<uint64_t, 2> recorded = {0xD576BCA2C7D198F7ull, 0xC4138EC5E5BD3ED4ull};
+
+  int        frames, hits, exits;
+  const auto got = release_digests([](DecodeJob&) {}, &frames, &hits, &exits);
+  if (got != recorded)
+    std::printf("  digests 0x%016llXull 0x%016llXull\n", static_cast<unsigned long long>(got[0]),
+                static_cast<unsigned long long>(got[1]));
+  check(got == recorded, "no escalation equals release 1.1",
+        std::to_string(frames) + " decodes, both rules, lists 1 to 8, " + std::to_string(hits) + " hits, " +
+            std::to_string(exits) + " early exits");
+}
+
+// =============================================================================
 // Node walk at N 512, K 164
 // =============================================================================
 
@@ -1627,6 +1705,7 @@ int main(int argc, char** argv) {
     test_fast_sc();
     test_fast_reference();
     test_bitwise_kept();
+    test_escalation_off();
     test_node_rows();
     test_node_paths();
     test_node_counts();

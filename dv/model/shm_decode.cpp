@@ -123,15 +123,29 @@ uint32_t penalty(int llr, int bit) {
   return (bit != hard) ? static_cast<uint32_t>(std::abs(llr)) : 0u;
 }
 
+// Attempt summary from the finished result. The last information bit counts
+// as checked also when the attempt stopped right after it.
+void close_attempt(DecodeResult& res, Attempt& attempt, const Construction& c, int live) {
+  int last_info = -1;
+  for (int i = 0; i < c.g.N; ++i)
+    if (c.role[i] == kInfo) last_info = i;
+
+  attempt.list       = res.list;
+  attempt.early_exit = res.early_exit;
+  attempt.stop_bit   = res.stop_bit;
+  attempt.sorts      = res.sorts;
+  attempt.checked    = res.stop_bit >= last_info ? live : 0;
+  res.attempts.assign(1, attempt);
+}
+
 // =============================================================================
 // Bitwise decoder
 // =============================================================================
 
 DecodeResult decode_bitwise(const std::vector<int8_t>& channel, const Construction& c,
-                            const DecodeJob& job, bool valid_first, std::vector<SortRecord>* trace) {
+                            const DecodeJob& job, int L, bool valid_first, std::vector<SortRecord>* trace) {
   const int N = c.g.N;
   const int n = c.g.n_log;
-  const int L = job.list;
   if (L != 1 && L != 2 && L != 4 && L != 8) throw std::invalid_argument("decode: list size");
   if (static_cast<int>(channel.size()) != N) throw std::invalid_argument("decode: channel size");
 
@@ -169,6 +183,8 @@ DecodeResult decode_bitwise(const std::vector<int8_t>& channel, const Constructi
   DecodeResult res{};
   res.early_exit = false;
   res.stop_bit   = N - 1;
+  Attempt attempt;
+  bool    exit_seen = false;
 
   for (int i = 0; i < N; ++i) {
     std::vector<int> llr(paths.size());
@@ -256,7 +272,13 @@ DecodeResult decode_bitwise(const std::vector<int8_t>& channel, const Constructi
     }
 
     // early exit
-    if (!job.ee_dis && (all_failed || (job.metric_limit != 0 && smallest > job.metric_limit))) {
+    const bool over = job.metric_limit != 0 && smallest > job.metric_limit;
+    if (!exit_seen && (all_failed || over)) {
+      exit_seen          = true;
+      attempt.all_failed = all_failed;
+      attempt.over_limit = over;
+    }
+    if (!job.ee_dis && (all_failed || over)) {
       res.early_exit = true;
       res.stop_bit   = i;
       break;
@@ -288,6 +310,9 @@ DecodeResult decode_bitwise(const std::vector<int8_t>& channel, const Constructi
     while (!((sel.mask >> res.rnti_idx) & 1u)) ++res.rnti_idx;
     for (int a = 0; a < c.A; ++a) res.payload[a] = sel.c[a];
   }
+
+  res.list = L;
+  close_attempt(res, attempt, c, static_cast<int>(paths.size()));
   return res;
 }
 
@@ -318,10 +343,10 @@ void rank(std::vector<Candidate>& cand, bool valid_first, int list) {
 
 class FastDecoder {
  public:
-  FastDecoder(const std::vector<int8_t>& channel, const Construction& c, const DecodeJob& job,
+  FastDecoder(const std::vector<int8_t>& channel, const Construction& c, const DecodeJob& job, int list,
               bool valid_first, std::vector<SortRecord>* trace)
       : channel_(channel), c_(c), job_(job), valid_first_(valid_first), trace_(trace), n_(c.g.n_log),
-        L_(job.list), cols_(crc_columns(c.A_pad)), carries_(c.g.N, -1) {
+        L_(list), cols_(crc_columns(c.A_pad)), carries_(c.g.N, -1) {
     int k = 0;
     for (int v = 0; v < c.g.N; ++v)
       if (c.role[v] != kFrozen) carries_[v] = c.pi[k++];
@@ -348,7 +373,9 @@ class FastDecoder {
 
   std::vector<FastPath> paths_;
   DecodeResult          res_{};
-  bool                  stopped_ = false;
+  Attempt               attempt_;
+  bool                  stopped_   = false;
+  bool                  exit_seen_ = false;
 
   int llr(const FastPath& p, int d, int j) const { return d == 0 ? channel_[j] : p.alpha[d][j]; }
 
@@ -415,7 +442,13 @@ void FastDecoder::test_exit(int stop_bit, bool traced) {
     trace_->back().smallest   = smallest;
     trace_->back().all_failed = all_failed;
   }
-  if (!job_.ee_dis && (all_failed || (job_.metric_limit != 0 && smallest > job_.metric_limit))) {
+  const bool over = job_.metric_limit != 0 && smallest > job_.metric_limit;
+  if (!exit_seen_ && (all_failed || over)) {
+    exit_seen_          = true;
+    attempt_.all_failed = all_failed;
+    attempt_.over_limit = over;
+  }
+  if (!job_.ee_dis && (all_failed || over)) {
     res_.early_exit = true;
     res_.stop_bit   = stop_bit;
     stopped_        = true;
@@ -613,6 +646,9 @@ DecodeResult FastDecoder::run() {
     while (!((sel.mask >> res_.rnti_idx) & 1u)) ++res_.rnti_idx;
     for (int a = 0; a < c_.A; ++a) res_.payload[a] = sel.c[a];
   }
+
+  res_.list = L_;
+  close_attempt(res_, attempt_, c_, static_cast<int>(paths_.size()));
   return res_;
 }
 
@@ -814,15 +850,37 @@ uint64_t node_row(const Construction& c, int row) {
 // Decoder
 // =============================================================================
 
+namespace {
+
+DecodeResult decode_attempt(const std::vector<int8_t>& channel, const Construction& c, const DecodeJob& job,
+                            int list, bool valid_first, std::vector<SortRecord>* trace) {
+  if (job.fast_dis) return decode_bitwise(channel, c, job, list, valid_first, trace);
+
+  if (list != 1 && list != 2 && list != 4 && list != 8) throw std::invalid_argument("decode: list size");
+  if (static_cast<int>(channel.size()) != c.g.N) throw std::invalid_argument("decode: channel size");
+  FastDecoder decoder(channel, c, job, list, valid_first, trace);
+  return decoder.run();
+}
+
+}  // namespace
+
 DecodeResult decode_recovered(const std::vector<int8_t>& channel, const Construction& c,
                               const DecodeJob& job, bool valid_first,
                               std::vector<SortRecord>* trace) {
-  if (job.fast_dis) return decode_bitwise(channel, c, job, valid_first, trace);
-
+  const int start = job.start_list;
   if (job.list != 1 && job.list != 2 && job.list != 4 && job.list != 8) throw std::invalid_argument("decode: list size");
-  if (static_cast<int>(channel.size()) != c.g.N) throw std::invalid_argument("decode: channel size");
-  FastDecoder decoder(channel, c, job, valid_first, trace);
-  return decoder.run();
+  if (start != 0 && start != 1 && start != 2 && start != 4 && start != 8)
+    throw std::invalid_argument("decode: start list");
+  if (start == 0 || start >= job.list) return decode_attempt(channel, c, job, job.list, valid_first, trace);
+
+  // first attempt, final unless its CRC failed within the limit
+  DecodeResult first = decode_attempt(channel, c, job, start, valid_first, trace);
+  const Attempt tried = first.attempts.front();
+  if (!tried.all_failed || tried.over_limit) return first;
+
+  DecodeResult last = decode_attempt(channel, c, job, job.list, valid_first, trace);
+  last.attempts.insert(last.attempts.begin(), tried);
+  return last;
 }
 
 std::vector<int> genie_llr_fixed(const std::vector<int8_t>& channel, const std::vector<uint8_t>& u) {

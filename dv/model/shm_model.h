@@ -73,7 +73,20 @@ struct DecodeJob {
   int                  list;
   bool                 ee_dis;
   uint16_t             metric_limit;
-  bool                 fast_dis = false;  // decode by the bitwise rule
+  bool                 fast_dis   = false;  // decode by the bitwise rule
+  int                  start_list = 0;      // list of the first attempt, 0 for none
+};
+
+// One attempt of a job. The first test at which the early-exit rule holds is
+// tracked also when EE_DIS lets the attempt run on.
+struct Attempt {
+  int  list       = 0;
+  bool early_exit = false;
+  int  stop_bit   = 0;
+  int  sorts      = 0;
+  int  checked    = 0;      // paths whose last information bit was decided, failed or not
+  bool all_failed = false;  // every path failed at the first test at which early exit holds
+  bool over_limit = false;  // m above the metric limit at that test
 };
 
 struct DecodeResult {
@@ -86,8 +99,14 @@ struct DecodeResult {
   int                  stop_bit;    // u index after which the decode ended, N - 1 when it ran to the end
   int                  nodes[5] = {};  // nodes decoded whole, by node type
   int                  sorts    = 0;   // sorts at information bits and node splits
+  int                  list     = 0;   // list size of the attempt that produced the result
+  std::vector<Attempt> attempts;       // one, or two when the first was retried
 };
 
+// With a start list below the list size, the job is decoded first at the
+// start list. That attempt is retried once at the list size when, at the
+// first test at which early exit holds, every path has failed and m is not
+// above the metric limit. The result is that of the last attempt.
 DecodeResult decode(const DecodeJob& job);
 
 // One sort at an information bit, or one split of a node decoded whole: the
@@ -108,6 +127,8 @@ struct SortRecord {
 // valid_first ranks unfailed candidates ahead of failed ones, where the
 // specification ranks both alike. It only serves to classify mismatches.
 // When trace is given, every sort is appended to it; the result is unchanged.
+// A retried job appends the sorts of both attempts, attempts[0].sorts of them
+// first.
 DecodeResult decode_recovered(const std::vector<int8_t>& channel, const Construction& c,
                               const DecodeJob& job, bool valid_first = false,
                               std::vector<SortRecord>* trace = nullptr);

@@ -1420,14 +1420,258 @@ void test_escalation_off() {
   // recorded from the model before escalation was added
   const std::array<uint64_t, 2> recorded = {0xD576BCA2C7D198F7ull, 0xC4138EC5E5BD3ED4ull};
 
-  int        frames, hits, exits;
-  const auto got = release_digests([](DecodeJob&) {}, &frames, &hits, &exits);
-  if (got != recorded)
-    std::printf("  digests 0x%016llXull 0x%016llXull\n", static_cast<unsigned long long>(got[0]),
-                static_cast<unsigned long long>(got[1]));
-  check(got == recorded, "no escalation equals release 1.1",
-        std::to_string(frames) + " decodes, both rules, lists 1 to 8, " + std::to_string(hits) + " hits, " +
-            std::to_string(exits) + " early exits");
+  int  frames = 0, hits = 0, exits = 0, bad = 0;
+  bool single = true;
+  const std::function<void(DecodeJob&)> starts[] = {
+      [](DecodeJob&) {},
+      [](DecodeJob& job) { job.start_list = 0; },
+      [](DecodeJob& job) { job.start_list = job.list; },
+      [](DecodeJob& job) { job.start_list = 8; },
+  };
+  for (const auto& start : starts) {
+    const auto got = release_digests(start, &frames, &hits, &exits);
+    if (got != recorded) {
+      std::printf("  digests 0x%016llXull 0x%016llXull\n", static_cast<unsigned long long>(got[0]),
+                  static_cast<unsigned long long>(got[1]));
+      ++bad;
+    }
+  }
+
+  // one attempt at the list size
+  Draw d(0xE5C9);
+  for (int f = 0; f < 48; ++f) {
+    const int  A = 40, E = 864;
+    const auto a    = random_bits(d, A);
+    const auto code = (f % 2) ? random_bits(d, E) : encode_dci(a, 0x1234, E);
+    for (int list = 1; list <= 8; list *= 2) {
+      DecodeJob job  = make_job(mixed_llr(d, code, f % 6), A, 0x1234, list, f % 3 == 0);
+      job.start_list = (f % 4 == 0) ? list : 8;
+      const auto res = decode(job);
+      single         = single && res.list == list && res.attempts.size() == 1 && res.attempts[0].list == list;
+    }
+  }
+  check(bad == 0 && single, "no escalation equals release 1.1",
+        std::to_string(4 - bad) + "/4 digests of " + std::to_string(frames) +
+            " decodes each (both rules, lists 1 to 8, start list none, 0, L and 8), " + std::to_string(hits) +
+            " hits, " + std::to_string(exits) + " early exits; " + (single ? "192/192" : "not all") +
+            " jobs in one attempt at L");
+}
+
+// A job drawn for the escalation checks, with its rate-recovered LLRs
+struct EscalationCase {
+  Construction         c;
+  std::vector<int8_t>  channel;
+  std::vector<uint8_t> a;
+  DecodeJob            job;
+};
+
+// DCIs near their list-8 threshold and noise, lists 2 to 8 with every smaller
+// start list, up to four RNTIs and limits near the list-L metric or drawn
+EscalationCase escalation_case(Draw& d, int trial) {
+  const auto& s    = kSizes[trial % (sizeof kSizes / sizeof kSizes[0])];
+  const int   A    = s[0], E = std::min(s[1], 1728);
+  const auto  a    = random_bits(d, A);
+  const auto  rnti = static_cast<uint16_t>(d.next());
+  const bool  dci  = d.range(0, 3) != 0;
+  const auto  code = dci ? encode_dci(a, rnti, E) : random_bits(d, E);
+  const int    K    = std::max(A, 12) + 24;
+  const double rate = 10.0 * std::log10(static_cast<double>(K) / E);
+  const auto   llr  = bpsk_awgn_llr(code, rate - 1.0 + 0.25 * d.range(0, 16), d.next(), 1.0 + d.range(0, 7));
+
+  EscalationCase out{construct(A, E), {}, a, make_job(llr, A, 0, 2 << d.range(0, 2), d.range(0, 1) == 0)};
+  out.channel    = rate_recover(llr.data(), E, out.c.g);
+  const int slot = d.range(0, 3);
+  for (int t = 0; t < kRntis; ++t) out.job.rnti[t] = static_cast<uint16_t>(d.next());
+  out.job.rnti[slot] = rnti;
+  out.job.rnti_en    = static_cast<uint8_t>((d.range(0, 1) ? d.range(1, 15) : 0) | (1 << slot));
+  out.job.fast_dis   = d.range(0, 2) == 0;
+  out.job.start_list = 1 << d.range(0, 2);
+  while (out.job.start_list >= out.job.list) out.job.start_list >>= 1;
+
+  DecodeJob full  = out.job;
+  full.start_list = 0;
+  full.ee_dis     = true;
+  const int metric = decode_recovered(out.channel, out.c, full).metric;
+
+  // a start-list attempt whose best unfailed path lies above its smallest metric
+  std::vector<SortRecord> trace;
+  full.list        = out.job.start_list;
+  const auto first = decode_recovered(out.channel, out.c, full, false, &trace);
+  const bool split = first.hit && trace.back().smallest < first.metric;
+
+  switch (d.range(0, 4)) {
+    case 0:  out.job.metric_limit = 0; break;
+    case 1:  out.job.metric_limit = static_cast<uint16_t>(metric + d.range(0, 40)); break;
+    case 2:  out.job.metric_limit = static_cast<uint16_t>(std::max(1, metric - d.range(0, 40))); break;
+    case 3:  out.job.metric_limit = static_cast<uint16_t>(split ? trace.back().smallest : d.range(1, 3000)); break;
+    default: out.job.metric_limit = static_cast<uint16_t>(d.range(1, 3000)); break;
+  }
+  return out;
+}
+
+// the test points of a trace: every sort at a leaf and the last split of a node
+std::vector<size_t> test_points(const std::vector<SortRecord>& trace) {
+  std::vector<size_t> out;
+  for (size_t k = 0; k < trace.size(); ++k)
+    if (k + 1 == trace.size() || trace[k + 1].bit != trace[k].bit) out.push_back(k);
+  return out;
+}
+
+bool same_attempt(const Attempt& x, const Attempt& y) {
+  return x.list == y.list && x.early_exit == y.early_exit && x.stop_bit == y.stop_bit && x.sorts == y.sorts &&
+         x.checked == y.checked && x.all_failed == y.all_failed && x.over_limit == y.over_limit;
+}
+
+bool same_sorts(const std::vector<SortRecord>& x, const std::vector<SortRecord>& y) {
+  if (x.size() != y.size()) return false;
+  for (size_t k = 0; k < x.size(); ++k)
+    if (x[k].bit != y[k].bit || x[k].last != y[k].last || x[k].parent != y[k].parent || x[k].value != y[k].value ||
+        x[k].smallest != y[k].smallest || x[k].all_failed != y[k].all_failed)
+      return false;
+  return true;
+}
+
+// Escalated decodes against plain decodes at the start list and at the list
+// size, with the retry decided afresh from the sorts of a start-list decode
+// that runs to the end.
+void test_escalation_rule() {
+  Draw d(0xE5CA);
+  int  total = 0, rule_bad = 0, kept_bad = 0, retry_bad = 0, retries = 0, predicted = 0;
+  int  kept_hits = 0, retry_hits = 0, over = 0, unfailed_miss = 0, late_over = 0;
+  for (int trial = 0; trial < 720; ++trial) {
+    const auto  ec  = escalation_case(d, trial);
+    const auto& job = ec.job;
+    const int   S = job.start_list, L = job.list;
+
+    std::vector<SortRecord> esc_trace, first_trace, last_trace, run_trace;
+    const auto esc = decode_recovered(ec.channel, ec.c, job, false, &esc_trace);
+
+    DecodeJob plain  = job;
+    plain.start_list = 0;
+    plain.list       = S;
+    const auto first = decode_recovered(ec.channel, ec.c, plain, false, &first_trace);
+    plain.ee_dis     = true;
+    decode_recovered(ec.channel, ec.c, plain, false, &run_trace);
+    plain.list       = L;
+    plain.ee_dis     = job.ee_dis;
+    const auto last  = decode_recovered(ec.channel, ec.c, plain, false, &last_trace);
+
+    // replay: the first test at which early exit holds
+    bool want_retry = false, held = false;
+    for (size_t k : test_points(run_trace)) {
+      const bool above = job.metric_limit != 0 && run_trace[k].smallest > job.metric_limit;
+      if (!run_trace[k].all_failed && !above) continue;
+      held       = true;
+      want_retry = run_trace[k].all_failed && !above;
+      over += above;
+      if (want_retry && job.metric_limit != 0 && run_trace.back().smallest > job.metric_limit) ++late_over;
+      break;
+    }
+    unfailed_miss += !held && !first.hit;
+
+    ++total;
+    predicted += want_retry;
+    retries += esc.attempts.size() == 2;
+    rule_bad += esc.attempts.size() != (want_retry ? 2u : 1u);
+
+    if (!want_retry) {
+      kept_bad += !(same_result(esc, first) && esc.list == S && esc.attempts.size() == 1 &&
+                    same_attempt(esc.attempts[0], first.attempts[0]) && same_sorts(esc_trace, first_trace));
+      kept_hits += esc.hit;
+    } else {
+      auto both = first_trace;
+      both.insert(both.end(), last_trace.begin(), last_trace.end());
+      retry_bad += !(same_result(esc, last) && esc.list == L && esc.attempts.size() == 2 &&
+                     same_attempt(esc.attempts[0], first.attempts[0]) &&
+                     same_attempt(esc.attempts[1], last.attempts[0]) && same_sorts(esc_trace, both) &&
+                     esc.attempts[0].sorts == static_cast<int>(first_trace.size()));
+      retry_hits += esc.hit;
+    }
+  }
+  check(rule_bad == 0 && retries == predicted && retries > 0, "escalation retry count",
+        std::to_string(retries) + " retries in " + std::to_string(total) + " jobs, " + std::to_string(predicted) +
+            " by a replay of the start-list sorts, none with more than two attempts, " + std::to_string(over) +
+            " first attempts over the limit, " + std::to_string(late_over) +
+            " retried whose m crossed the limit only after every path failed");
+  check(kept_bad == 0 && kept_hits > 0, "first attempt kept at start list",
+        std::to_string(total - retries - kept_bad) + "/" + std::to_string(total - retries) +
+            " equal to a start-list decode with its list in the result, " + std::to_string(kept_hits) + " hits, " +
+            std::to_string(unfailed_miss) + " misses with an unfailed path kept");
+  check(retry_bad == 0 && retry_hits > 0, "retry equals a list-L decode",
+        std::to_string(retries - retry_bad) + "/" + std::to_string(retries) +
+            " equal to a list-L decode, sorts of both attempts traced, " + std::to_string(retry_hits) +
+            " hits at the retry");
+}
+
+// EE_DIS pairs of the same jobs: the same records, retries and attempt lists
+void test_escalation_ee_dis() {
+  Draw d(0xE5CB);
+  int  total = 0, bad = 0, over_final = 0, over_run_on = 0, retried = 0, hits = 0;
+  for (int trial = 0; trial < 720; ++trial) {
+    auto ec          = escalation_case(d, trial);
+    ec.job.ee_dis    = false;
+    const auto early = decode_recovered(ec.channel, ec.c, ec.job);
+
+    std::vector<SortRecord> trace;
+    ec.job.ee_dis     = true;
+    const auto  late  = decode_recovered(ec.channel, ec.c, ec.job, false, &trace);
+    const auto& first = late.attempts[0];
+    ++total;
+
+    bool same = early.hit == late.hit && early.rnti_idx == late.rnti_idx && early.payload == late.payload &&
+                (!early.hit || early.metric == late.metric) && early.list == late.list &&
+                early.attempts.size() == late.attempts.size() && !late.early_exit;
+    for (size_t t = 0; same && t < early.attempts.size(); ++t)
+      same = early.attempts[t].list == late.attempts[t].list &&
+             early.attempts[t].all_failed == late.attempts[t].all_failed &&
+             early.attempts[t].over_limit == late.attempts[t].over_limit;
+    bad += !same;
+
+    // first attempts over the limit are final also when EE_DIS lets them run to the end
+    if (first.over_limit) {
+      ++over_final;
+      if (late.attempts.size() != 1 || late.list != ec.job.start_list) ++bad;
+      const size_t end = static_cast<size_t>(first.sorts);
+      if (end > 0 && trace[end - 1].all_failed) ++over_run_on;
+    }
+    retried += late.attempts.size() == 2;
+    hits += late.hit;
+  }
+  check(bad == 0 && over_run_on > 0, "EE_DIS changes no escalated result",
+        std::to_string(total - bad) + "/" + std::to_string(total) + " EE_DIS pairs equal in record, list and retry, " +
+            std::to_string(retried) + " retried, " + std::to_string(hits) + " hits, " + std::to_string(over_final) +
+            " first attempts over the limit kept final, " + std::to_string(over_run_on) +
+            " of them failing every path by the end under EE_DIS");
+}
+
+// A first attempt at list 1 decides every bit by the SC decision function,
+// the fast rule included: its sorts are read from the trace of both attempts.
+void test_escalation_sc() {
+  Draw d(0xE5CC);
+  int  frames = 0, bad = 0, retried = 0;
+  for (int trial = 0; trial < 216; ++trial) {
+    auto ec           = escalation_case(d, trial);
+    ec.job.start_list = 1;
+    ec.job.ee_dis     = true;
+    ec.job.fast_dis   = trial % 2 == 1;
+
+    std::vector<SortRecord> trace;
+    const auto  res   = decode_recovered(ec.channel, ec.c, ec.job, false, &trace);
+    const auto  sc    = arikan_sc_fixed(ec.channel, frozen_mask(ec.c));
+    const auto& first = res.attempts[0];
+    ++frames;
+    retried += res.attempts.size() == 2;
+
+    const int info = static_cast<int>(std::count(ec.c.role.begin(), ec.c.role.end(), kInfo));
+    bool      ok   = first.list == 1 && first.sorts == info;
+    for (int k = 0; ok && k < first.sorts; ++k)
+      ok = trace[k].bit == trace[k].last && trace[k].value.size() == 1 && trace[k].value[0] == sc[trace[k].bit];
+    if (res.attempts.size() == 1) ok = ok && res.u == sc;
+    bad += !ok;
+  }
+  check(bad == 0 && retried > 0 && retried < frames, "list-1 attempts vs SC recursion",
+        std::to_string(frames - bad) + "/" + std::to_string(frames) + " first attempts equal on every bit, both rules, " +
+            std::to_string(retried) + " retried at lists 2 to 8");
 }
 
 // =============================================================================
@@ -1706,6 +1950,9 @@ int main(int argc, char** argv) {
     test_fast_reference();
     test_bitwise_kept();
     test_escalation_off();
+    test_escalation_rule();
+    test_escalation_ee_dis();
+    test_escalation_sc();
     test_node_rows();
     test_node_paths();
     test_node_counts();

@@ -123,9 +123,10 @@ uint32_t penalty(int llr, int bit) {
   return (bit != hard) ? static_cast<uint32_t>(std::abs(llr)) : 0u;
 }
 
-// Attempt summary from the finished result. The last information bit counts
-// as checked also when the attempt stopped right after it.
-void close_attempt(DecodeResult& res, Attempt& attempt, const Construction& c, int live) {
+// Attempt summary from the finished result and the final path metrics. An
+// attempt that stopped right after its last information bit has checked it.
+void close_attempt(DecodeResult& res, Attempt& attempt, const Construction& c, const DecodeJob& job,
+                   const std::vector<uint32_t>& metrics) {
   int last_info = -1;
   for (int i = 0; i < c.g.N; ++i)
     if (c.role[i] == kInfo) last_info = i;
@@ -134,7 +135,9 @@ void close_attempt(DecodeResult& res, Attempt& attempt, const Construction& c, i
   attempt.early_exit = res.early_exit;
   attempt.stop_bit   = res.stop_bit;
   attempt.sorts      = res.sorts;
-  attempt.checked    = res.stop_bit >= last_info ? live : 0;
+  attempt.checked    = 0;
+  if (res.stop_bit >= last_info)
+    for (uint32_t m : metrics) attempt.checked += job.metric_limit == 0 || m <= job.metric_limit;
   res.attempts.assign(1, attempt);
 }
 
@@ -312,7 +315,9 @@ DecodeResult decode_bitwise(const std::vector<int8_t>& channel, const Constructi
   }
 
   res.list = L;
-  close_attempt(res, attempt, c, static_cast<int>(paths.size()));
+  std::vector<uint32_t> metrics;
+  for (const auto& p : paths) metrics.push_back(p.metric);
+  close_attempt(res, attempt, c, job, metrics);
   return res;
 }
 
@@ -648,7 +653,9 @@ DecodeResult FastDecoder::run() {
   }
 
   res_.list = L_;
-  close_attempt(res_, attempt_, c_, static_cast<int>(paths_.size()));
+  std::vector<uint32_t> metrics;
+  for (const auto& p : paths_) metrics.push_back(p.metric);
+  close_attempt(res_, attempt_, c_, job_, metrics);
   return res_;
 }
 

@@ -666,6 +666,103 @@ CurvePair sweep_fixed(const Construction& c, int E, const std::vector<double>& g
   return pair;
 }
 
+// =============================================================================
+// Adaptive list escalation
+// =============================================================================
+
+// The frames of sweep_fixed at list 8 under the fast rule, first decoded at
+// the start list, with early exit off without a setting and on at its limit
+struct EscalationCurve {
+  Curve               curve;
+  std::vector<double> retried;     // share of frames with a second attempt
+  long                wrong = 0;   // hits with a wrong payload or RNTI
+  long                final = 0;   // misses whose first attempt ended above the limit
+};
+
+EscalationCurve sweep_escalation(const Construction& c, int E, const std::vector<double>& grid, int frames,
+                                 int threads, const Setting* setting, int start, uint64_t salt) {
+  EscalationCurve out;
+  for (double snr : grid) {
+    std::atomic<int>  errors{0}, retries{0};
+    std::atomic<long> wrong{0}, final{0};
+    parallel_for(frames, threads, [&](int f) {
+      const Frame fr = make_frame(c.A, E, snr, f, salt);
+      DecodeJob   job{};
+      job.llr_bytes    = bpsk_awgn_llr(fr.code, snr, fr.noise_seed, setting ? setting->scale : 8.0);
+      job.A            = c.A;
+      job.rnti[0]      = fr.rnti;
+      job.rnti_en      = 1;
+      job.list         = 8;
+      job.start_list   = start;
+      job.ee_dis       = setting == nullptr;
+      job.metric_limit = static_cast<uint16_t>(setting ? setting->limit[1] : 0);
+      const auto res   = decode(job);
+      const bool ok    = res.hit && res.payload == fr.a && res.rnti_idx == 0;
+      if (!ok) ++errors;
+      if (res.hit && !ok) ++wrong;
+      if (res.attempts.size() == 2) ++retries;
+      if (!ok && res.attempts.size() == 1 && res.attempts[0].over_limit) ++final;
+    });
+    out.curve.bler.push_back(static_cast<double>(errors) / frames);
+    out.retried.push_back(static_cast<double>(retries) / frames);
+    out.wrong += wrong;
+    out.final += final;
+  }
+  return out;
+}
+
+// value of a per-Es/N0 figure at snr_db, linear between grid points
+double value_at(const std::vector<double>& grid, const std::vector<double>& value, double snr_db) {
+  if (!std::isfinite(snr_db)) return NAN;
+  for (size_t i = 1; i < grid.size(); ++i)
+    if (snr_db >= grid[i - 1] && snr_db <= grid[i])
+      return value[i - 1] + (value[i] - value[i - 1]) * (snr_db - grid[i - 1]) / (grid[i] - grid[i - 1]);
+  return NAN;
+}
+
+// Noise-only candidates at list 8 under the fast rule, decoded with EE_DIS
+// set, which gives the same records and retries. An attempt stopped by the
+// CRC exit then still counts the paths whose CRC it would have checked. The
+// ranking does not look at the CRC, so each checked path passes for one RNTI
+// with probability 2^-24.
+struct NoiseChecks {
+  double retried = 0;  // share of candidates with a second attempt
+  double checked = 0;  // mean checked paths per candidate over both attempts
+  long   hits    = 0;
+  int    count   = 0;
+};
+
+NoiseChecks noise_checks(int A, int E, const Setting& point, const Setting* setting, int start, int rntis,
+                         int count, int threads, uint64_t salt) {
+  std::vector<int> checked(count), retried(count), hits(count);
+  parallel_for(count, threads, [&](int f) {
+    Draw      d(mix(salt ^ 0xE5C0E5C0ull ^ static_cast<uint64_t>(f)));
+    DecodeJob job{};
+    job.llr_bytes = bpsk_awgn_llr(random_bits(d, E), point.snr_db, d.next(), point.scale);
+    job.A         = A;
+    for (int t = 0; t < kRntis; ++t) job.rnti[t] = static_cast<uint16_t>(d.next());
+    job.rnti_en      = static_cast<uint8_t>((1 << rntis) - 1);
+    job.list         = 8;
+    job.start_list   = start;
+    job.ee_dis       = true;
+    job.metric_limit = static_cast<uint16_t>(setting ? setting->limit[1] : 0);
+    const auto res   = decode(job);
+    for (const auto& attempt : res.attempts) checked[f] += attempt.checked;
+    retried[f] = res.attempts.size() == 2;
+    hits[f]    = res.hit;
+  });
+  NoiseChecks out;
+  out.count = count;
+  for (int f = 0; f < count; ++f) {
+    out.checked += checked[f];
+    out.retried += retried[f];
+    out.hits += hits[f];
+  }
+  out.checked /= count;
+  out.retried /= count;
+  return out;
+}
+
 // DCI sizes of the settings search; a size joins an E only where K <= E
 const int kSettingSizes[] = {12, 20, 40, 64, 100, 140};
 const int kSettingLists[] = {8, 4, 2, 1};
@@ -1011,6 +1108,88 @@ int run_accuracy(int frames, int threads, const std::string& settings_h, const s
         judge(limited[k][p].rule[rule],
               "fixed " + rule_name + ", " + pts[p].name + " limit " + std::to_string(pts[p].limit[rule]),
               pts[p].name + kRuleSuffix[rule]);
+    }
+  }
+
+  // adaptive list escalation: list 8 from start lists 1 and 2, fast rule, the frames above
+  constexpr int  kEscSettings = 3;
+  const int      starts[]     = {1, 2};
+  const Setting* esc_set[]    = {nullptr, &pts[0], &pts[1]};
+  const char*    esc_name[]   = {"off", "p1", "p2"};
+  std::printf("\nadaptive list escalation, fast rule, list 8 from start lists 1 and 2, early exit off and at the "
+              "P1 and P2 limits, the frames of the curves above\n");
+  for (size_t k = 0; k < codes.size(); ++k) {
+    const auto c = construct(codes[k].A, codes[k].E);
+    const int  K = codes[k].A + 24;
+    std::vector<EscalationCurve> esc;
+    for (int start : starts)
+      for (int e = 0; e < kEscSettings; ++e)
+        esc.push_back(sweep_escalation(c, codes[k].E, codes[k].grid, frames, threads, esc_set[e], start, 0xACC0 + k));
+
+    std::printf("\nK %d (A %d), block error rate (e) and share of frames retried (r), start list s\n%8s %8s", K,
+                codes[k].A, "Es/N0 dB", "float");
+    for (int start : starts)
+      for (int e = 0; e < kEscSettings; ++e)
+        std::printf(" %9s %6s", ("s" + std::to_string(start) + " " + esc_name[e] + " e").c_str(), "r");
+    std::printf("\n");
+    for (size_t i = 0; i < codes[k].grid.size(); ++i) {
+      std::printf("%8.2f %8.4f", codes[k].grid[i], floats[k].bler[i]);
+      for (const auto& curve : esc) std::printf(" %9.4f %6.4f", curve.curve.bler[i], curve.retried[i]);
+      std::printf("\n");
+    }
+
+    const double float_db = snr_at(codes[k].grid, floats[k].bler, 0.01);
+    for (size_t s = 0; s < esc.size(); ++s) {
+      const int         start = starts[s / kEscSettings];
+      const int         e     = static_cast<int>(s % kEscSettings);
+      const Curve&      plain = e == 0 ? fixed[k].rule[1] : limited[k][e - 1].rule[1];
+      const double      db    = snr_at(codes[k].grid, esc[s].curve.bler, 0.01);
+      const double      base  = snr_at(codes[k].grid, plain.bler, 0.01);
+      const std::string what  = std::string("start list ") + std::to_string(start) + ", " +
+                               (e == 0 ? std::string("early exit off")
+                                       : std::string(esc_name[e]) + " limit " + std::to_string(esc_set[e]->limit[1]));
+      char buf[320];
+      if (std::isfinite(db))
+        std::snprintf(buf, sizeof buf,
+                      "K %d fast %s: 1%% at %.2f dB, float %.2f dB, gap %.2f dB (target 0.3), %+.2f dB against "
+                      "list 8 alone, %.1f%% of frames retried there, %ld wrong hits, %ld misses final above the "
+                      "limit",
+                      K, what.c_str(), db, float_db, db - float_db, db - base,
+                      100 * value_at(codes[k].grid, esc[s].retried, db), esc[s].wrong, esc[s].final);
+      else
+        std::snprintf(buf, sizeof buf,
+                      "K %d fast %s: 1%% not reached from %.2f to %.2f dB (lowest %.4f), float %.2f dB, %ld misses "
+                      "final above the limit",
+                      K, what.c_str(), codes[k].grid.front(), codes[k].grid.back(),
+                      *std::min_element(esc[s].curve.bler.begin(), esc[s].curve.bler.end()), float_db, esc[s].final);
+      judge_named(std::isfinite(db) && std::isfinite(float_db) && db - float_db <= 0.3,
+                  "accuracy-k" + std::to_string(K) + "-start" + std::to_string(start) + "-" + esc_name[e] + "-fast",
+                  "within 0.3 dB of float", buf);
+    }
+  }
+
+  // noise-only candidates: checked paths over both attempts and the false alarms they imply
+  const int noise_count = std::max(1, frames / 4);
+  std::printf("\nnoise-only candidates with escalation, fast rule, list 8, E 864, %d candidates per row, at the "
+              "Es/N0 and LLR scale of P1\n(no limit and P1 limit) and P2 (P2 limit). Checked paths are those past "
+              "the last information bit and within the limit,\nover both attempts, counted with EE_DIS set (same "
+              "records and retries), and a false alarm is expected with\nprobability checked paths x RNTIs x 2^-24 "
+              "per candidate.\n",
+              noise_count);
+  std::printf("%-6s %-8s %-6s %-6s %9s %14s %18s %14s\n", "K", "setting", "start", "RNTIs", "retried",
+              "checked paths", "false alarms", "hits measured");
+  for (const auto& code : codes) {
+    for (int e = 0; e < kEscSettings; ++e) {
+      for (int start : {0, 1, 2}) {
+        for (int rntis : {1, 4}) {
+          const Setting&    point = e == 2 ? pts[1] : pts[0];
+          const NoiseChecks nc    = noise_checks(code.A, code.E, point, esc_set[e], start, rntis, noise_count,
+                                                 threads, 0xE5C0ull + 16 * code.A + e);
+          std::printf("%-6d %-8s %-6s %-6d %8.1f%% %14.2f %18.3g %8ld of %d\n", code.A + 24, esc_name[e],
+                      start ? std::to_string(start).c_str() : "none", rntis, 100 * nc.retried, nc.checked,
+                      nc.checked * rntis * std::ldexp(1.0, -24), nc.hits, nc.count);
+        }
+      }
     }
   }
 

@@ -84,7 +84,7 @@ struct Attempt {
   bool early_exit = false;
   int  stop_bit   = 0;
   int  sorts      = 0;
-  int  checked    = 0;      // paths whose last information bit was decided, failed or not
+  int  checked    = 0;      // paths past the last information bit and within the limit, failed or not
   bool all_failed = false;  // every path failed at the first test at which early exit holds
   bool over_limit = false;  // m above the metric limit at that test
 };

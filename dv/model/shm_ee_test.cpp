@@ -1148,13 +1148,18 @@ int run_accuracy(int frames, int threads, const std::string& settings_h, const s
       const std::string what  = std::string("start list ") + std::to_string(start) + ", " +
                                (e == 0 ? std::string("early exit off")
                                        : std::string(esc_name[e]) + " limit " + std::to_string(esc_set[e]->limit[1]));
-      char buf[320];
+      // A first attempt that ends above the limit is final, so the curve can rise again past 1%.
+      double above = 0;
+      for (size_t i = 0; i < codes[k].grid.size(); ++i)
+        if (codes[k].grid[i] >= float_db + 0.3) above = std::max(above, esc[s].curve.bler[i]);
+
+      char buf[360];
       if (std::isfinite(db))
         std::snprintf(buf, sizeof buf,
-                      "K %d fast %s: 1%% at %.2f dB, float %.2f dB, gap %.2f dB (target 0.3), %+.2f dB against "
-                      "list 8 alone, %.1f%% of frames retried there, %ld wrong hits, %ld misses final above the "
-                      "limit",
-                      K, what.c_str(), db, float_db, db - float_db, db - base,
+                      "K %d fast %s: 1%% at %.2f dB, float %.2f dB, gap %.2f dB (target 0.3), at most %.2f%% from "
+                      "float + 0.3 dB on, %+.2f dB against list 8 alone, %.1f%% of frames retried there, %ld wrong hits, %ld misses "
+                      "final above the limit",
+                      K, what.c_str(), db, float_db, db - float_db, 100 * above, db - base,
                       100 * value_at(codes[k].grid, esc[s].retried, db), esc[s].wrong, esc[s].final);
       else
         std::snprintf(buf, sizeof buf,
@@ -1162,9 +1167,9 @@ int run_accuracy(int frames, int threads, const std::string& settings_h, const s
                       "final above the limit",
                       K, what.c_str(), codes[k].grid.front(), codes[k].grid.back(),
                       *std::min_element(esc[s].curve.bler.begin(), esc[s].curve.bler.end()), float_db, esc[s].final);
-      judge_named(std::isfinite(db) && std::isfinite(float_db) && db - float_db <= 0.3,
+      judge_named(std::isfinite(db) && std::isfinite(float_db) && db - float_db <= 0.3 && above < 0.01,
                   "accuracy-k" + std::to_string(K) + "-start" + std::to_string(start) + "-" + esc_name[e] + "-fast",
-                  "within 0.3 dB of float", buf);
+                  "within 0.3 dB, stays under 1%", buf);
     }
   }
 

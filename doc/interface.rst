@@ -1587,9 +1587,12 @@ in the result record (section 4.5).
 Unless FAST_DIS (descriptor word 3 bit 13) is set, a search-set or PBCH job is
 decoded by the fast rule of this section, which decodes some nodes of the code
 tree whole instead of leaf by leaf. With FAST_DIS set the job follows sections
-6.3 to 6.6 alone, the bitwise rule, and every hit record and PBCH result equals
-that of release 1.0 bit for bit. Both builds give the same results under
-either rule.
+6.3 to 6.6 alone, the bitwise rule. Every hit record and PBCH result of such a
+job without escalation (START_LIST 0, or a start list at or above the list
+size, section 8.1) equals that of release 1.0 bit for bit. A job with
+escalation decodes each attempt by the bitwise rule, and its records carry
+LIST and can hold the result of the attempt at the start list (section 8.4).
+Both builds give the same results under either rule.
 
 A node of stage m holds the 2^m leaves u_(jM) to u_(jM+M-1), M = 2^m, and its
 LLRs a_0 to a_(M-1) are those that section 6.3 passes to it. Its type follows
@@ -1781,7 +1784,7 @@ list size, and every record it gives equals that of release 1.1 bit for bit.
 No value of the field makes a descriptor complete with PARAM_ERR.
 
 The start lists that escalate at each list size are listed in the table below.
-They are the same in both builds.
+They are the same in both builds and under both rules (section 6.8).
 
 ========== ==========================
 List size  Start lists that escalate
@@ -1810,20 +1813,24 @@ attempt without a hit gives the job's result as it stands, with no hit. A
 retried attempt's results are discarded whole. No hit, path, metric or
 early-exit flag of it reaches a record, ENG_JOBS or ENG_EARLY.
 
-The retry starts from the state of a job start (section 6.4) and decodes at the
-list size with the descriptor's limit, exactly as the job would be decoded
-without escalation. The result of a retried job therefore equals that of the
-same job without escalation in every field but LIST (section 8.4). The job's
-EARLY_EXIT, and its count in ENG_EARLY, follow the attempt whose result is the
-job's.
+Before the retry the engine restarts (section 8.6). The first cycle of the
+restart, the cycle after the last step of the first attempt, is called cycle R
+below. The retry starts from the state of a job start (section 6.4) and
+decodes at the list size with the descriptor's limit, exactly as the job would
+be decoded without escalation. The result of a retried job therefore equals
+that of the same job without escalation in every field but LIST (section 8.4).
+The job's EARLY_EXIT, and its count in ENG_EARLY, follow the attempt whose
+result is the job's.
 
 8.3 Retry condition
 -------------------
 
 The first attempt decodes with the limit T1 and the retry with the descriptor's
 limit T. In this revision T1 equals T, and a T of 0 disables the limit in both
-attempts. A smaller list can cross T at a sort where the full list would not,
-so ``make accuracy`` decides whether T1 = T keeps the accuracy target at the
+attempts. A smaller list can cross T at a sort where the full list would not.
+The smallest metric of the smaller list can lie above or below that of the full
+list at the same sort, so no value of T1 follows from the metrics alone, and
+``make accuracy`` decides whether T1 = T keeps the accuracy target at the
 first attempt (section 8.9). If it does not, this section will give T1 as a
 scaled value of T. Until that run, the first attempt uses the descriptor's T.
 
@@ -1879,12 +1886,14 @@ to it for an engine that the build does not have completes with SLVERR.
 ====== ============= ====== =========== ==================================================
 Offset Name          Access Reset       Fields
 ====== ============= ====== =========== ==================================================
-+0x40  ENG_RETRY     RO     0x0         Retries started
++0x40  ENG_RETRY     RO     0x0         Restarts entered for a retry
 ====== ============= ====== =========== ==================================================
 
 ENG_RETRY of engine 0 is at 0x340 and that of engine 1 at 0x350, addresses that
-are unmapped in release 1.1. A read in the cycle of an increment returns the
-value before it (section 3.2).
+are unmapped in release 1.1. ENG_RETRY counts the restarts that the engine
+enters, and it is incremented in cycle R of the job (section 8.2), the first
+cycle of the restart. A read in the cycle of an increment returns the value
+before it (section 3.2).
 
 The engine counters count a job with escalation as listed in the table below.
 
@@ -1895,7 +1904,8 @@ ENG_BUSY    Every cycle of both attempts and of the restart between them
 ENG_JOBS    The job once, when the search unit takes its result (section 6.6)
 ENG_EARLY   The job once, when the attempt whose result is the job's stopped
             early
-ENG_RETRY   The retry once, in the cycle in which the engine restarts for it
+ENG_RETRY   The job once, in its cycle R, also when the retry does not run
+            because an abort stops the job in that cycle
 ENG_MOVED   As in section 5.6. A job that is decoding never moves, in either
             attempt
 =========== ====================================================================
@@ -1905,15 +1915,20 @@ The reference model gives the jobs that are retried, so the sum of ENG_RETRY
 over the engines follows from it at the ports, and its split between the
 engines is free. The cases below are the exceptions.
 
-* After an LLR read error in a search set, the jobs dispatched after the
-  failing job are decoded, retried by the same rule and counted (section 6.6).
-  Over such a set the sum is at least the number of retried jobs before the
-  failing one and at most the number of retried jobs of the whole set, and
-  within these bounds it is free.
-* For a job of an aborted ring, ENG_RETRY keeps a retry that started before
-  the first cycle of the abort and does not count one that would have started
-  after it. Whether it counts a retry whose restart falls in that cycle is
-  free.
+* After an LLR read error in a search set, the jobs of the set that come after
+  the failing job in expansion order and were already dispatched when its
+  result reached the search unit are decoded, retried by the same rule and
+  counted (section 6.6). Over such a set the sum is at least the number of
+  retried jobs before the failing one and at most the number of retried jobs
+  of the whole set, and within these bounds it is free.
+* A job of an aborted ring is counted when its cycle R is at or before the
+  first cycle of the abort (section 5.7), and not counted otherwise. The decode
+  time is free at the ports (section 6.6), so which of the ring's jobs reach
+  cycle R is free as well. After an abort of a ring, the sum of ENG_RETRY over
+  the engines is therefore the number of retried jobs of the other rings,
+  exactly as the model gives it (within the bounds above after an LLR read
+  error), plus from 0 up to the number of jobs that the model retries among
+  the aborted ring's descriptors up to the RING_PROD value at the ABORT write.
 
 8.6 Engine
 ----------
@@ -1925,9 +1940,11 @@ start of the first attempt at the latest, because a retry reads only the slot.
 At the restart the controller goes back to the root at the list size, and the
 pointer tables, path metrics, RNTI masks, CRC state and decided bits are cleared
 as at a job start, with one live path in slot 0 (section 6.4). The restart
-takes a few cycles, and the decode time stays free at the ports
-(section 6.6). The engine's predicted rest is set again at the restart, as at a
-job start, and the move rule of section 5.6 reads it as before.
+begins in cycle R (section 8.2) and takes a few cycles, and the decode time
+stays free at the ports (section 6.6). At the restart the engine's predicted
+rest is set from N and K, as at a job start (section 5.6), so it takes the
+value that it took at the start of the first attempt and does not depend on
+the list of either attempt. The move rule of section 5.6 reads it as before.
 
 For a job with escalation the decode named in sections 5.6 and 6.6 runs from the
 start of the first attempt to the end of the last. The job's result enters the
@@ -1944,15 +1961,17 @@ A retry meets other events with the outcomes listed in the table below.
 =============================================== ==================================================
 Meeting                                         Outcome
 =============================================== ==================================================
-Abort of the job's ring during the first        The attempt stops at once and the engine drops
-attempt                                         the job (section 5.7). No retry runs, ENG_RETRY
-                                                does not count one, and the job completes once
-                                                by the rules of section 5.7
+Abort of the job's ring whose first cycle is    The attempt stops at once and the engine drops
+before cycle R, during the first attempt        the job (section 5.7). No retry runs, ENG_RETRY
+                                                does not count the job, and the job completes
+                                                once by the rules of section 5.7
 Abort of the job's ring whose first cycle is    The engine drops the job and the retry does not
-the cycle of the restart                        run. Whether ENG_RETRY counts it is free
-Abort of the job's ring during the retry        The retry stops at once and the engine drops the
-                                                job. ENG_RETRY keeps its count, ENG_BUSY counts
-                                                the cycles of both attempts, and ENG_JOBS and
+cycle R                                         run. ENG_RETRY has counted the job in cycle R
+                                                and keeps the count
+Abort of the job's ring whose first cycle is    The restart or the retry stops at once and the
+after cycle R, during the restart or the retry  engine drops the job. ENG_RETRY keeps its count,
+                                                ENG_BUSY counts the cycles of both attempts and
+                                                of the restart up to the drop, and ENG_JOBS and
                                                 ENG_EARLY do not count the job
 Abort of the job's ring while the engine holds  As in section 5.7. The result is marked aborted
 the job's result                                and discarded, and ENG_RETRY keeps its count
@@ -1960,9 +1979,10 @@ Abort of the other decode ring during a retry   The retry runs on. A job of that
                                                 other slot is dropped (section 5.7)
 Job waiting in the other slot during a retry    The job does not start when the first attempt
                                                 ends. It can move by the rule of section 5.6,
-                                                which reads the predicted rest set at the
-                                                restart, and otherwise starts after the last
-                                                attempt ends. A move never changes a record
+                                                which reads the predicted rest set from N and K
+                                                at the restart (section 8.6), and otherwise
+                                                starts after the last attempt ends. A move
+                                                never changes a record
 Result of an earlier job held in the engine's   The retry starts whatever the buffer holds,
 result buffer                                   because the first attempt leaves no result. The
                                                 job's one result enters the buffer after its
@@ -1973,9 +1993,12 @@ retry                                           they entered the queue (section 
                                                 retry changes no record or completion order
 LLR read error of the job                       No attempt runs. The engine returns the LLR
                                                 error, counted in ENG_JOBS only
-LLR read error of an earlier job of the set     As in section 5.5. A later job that was
-                                                dispatched runs its attempts and is counted, and
-                                                its result is discarded
+LLR read error of an earlier job of the set     As in section 5.5. A job that comes after the
+                                                failing job in expansion order and was already
+                                                dispatched when the failing job's result reached
+                                                the search unit runs its attempts and is
+                                                counted, and its result is discarded
+                                                (section 6.6)
 Reset during either attempt or the restart      Every attempt, slot, buffer, store entry and
                                                 counter is cleared as by any reset (section
                                                 2.4), and ENG_RETRY reads 0
@@ -1999,11 +2022,12 @@ EE_DIS set                                      The retry is decided at the stop
 
 The cycles of a job that needs the retry are estimated by the plan in the table
 below, for N 512, K 164, E 864 and list size 8 under the fast rule with early
-exit disabled. The list-8 decode alone was measured by ``make perf``. The first attempt and the sum are estimates from a walk of the code (12
-repetition, 11 rate-1 and 12 SPC nodes, 119 sorts at list 8 against 35 at
-list 2, four cycles a sort), and the restart adds a few cycles to the sum. The
-figures of the reference model and of ``make perf`` will replace the estimates
-once escalation is built.
+exit disabled. The list-8 decode alone was measured by ``make perf``. The first
+attempt and the sum are estimates from a walk of the code (12 repetition, 11
+rate-1 and 12 SPC nodes, 119 sorts at list 8 against 35 at list 2, four cycles
+a sort), and the restart adds a few cycles to the sum. The figures of the
+reference model and of ``make perf`` will replace the estimates once
+escalation is built.
 
 =============================================== ============= =============
 Decode                                          Large build   Small build
@@ -2014,22 +2038,33 @@ Both attempts, list 2 then list 8 (estimate)    about 1,150   about 1,830
 Per-candidate limit                             1,800         2,200
 =============================================== ============= =============
 
-The per-candidate limits of the requirements must hold for a candidate that
-fails both attempts, at every start list. The plan gives no estimate for start
-lists 1 and 4, so ``make perf`` measures them (section 8.9). An attempt at
-list 1 walks every node but rate-0 ones down to its leaves (section 6.8), so a
-start list of 1 may cost hit candidates more cycles than it saves. If ``make
-perf`` shows that, start list 2 is the recommended setting. At K 64 (A 40) a
-list-2 attempt saves only about 140 of some 440 cycles, about 68% of the list-8
-decode (estimate), so the plan's aim for hit candidates is tight there.
+Under the fast rule a candidate that fails both attempts at start list 2 is
+estimated inside the per-candidate limits of the requirements in both builds.
+The plan gives no estimate for start lists 1 and 4, so ``make perf`` measures
+them in both builds (section 8.9).
 
-The plan gives no estimate under the bitwise rule. Its sort loop takes the same
-four cycles at every list size of 2 and above (section 6.4), so a bitwise
-attempt takes about as long as the bitwise list-8 decode (1,588 cycles in the
-large build and 1,908 in the small build, ``make perf``), and a bitwise job
-that fails both attempts takes about twice that. The per-candidate limits are
-therefore expected to be missed with FAST_DIS set and a start list in use. A
-job that must meet them under the bitwise rule is given a start list code of 0.
+The cost of an attempt at list 1 is not yet known. Such an attempt walks every
+node but rate-0 ones down to its leaves (section 6.8) and decides every
+information bit at its leaf. ``make perf`` measures the budget of start list 1
+in both builds. If a list-1 decision costs a sort loop, a candidate that fails
+both attempts at start list 1 may miss the small build's limit of 2,200 cycles
+(about 2,306 by the estimate of the design review), and a start list of 1 may
+also cost hit candidates more cycles than it saves. Start list 2 is therefore
+the recommended setting. At K 64 (A 40) a list-2 attempt saves only about 140
+of some 440 cycles, about 68% of the list-8 decode (estimate), so the plan's
+aim for hit candidates is tight there.
+
+Escalation is supported under the bitwise rule too, at every start list and
+list size. The sort loop takes the same cycles at every list size of 2 and
+above (the design's figures of ``make perf``), so a bitwise attempt at start
+list 2 or 4 takes about as long as the bitwise list-8 decode (1,588 cycles in
+the large build and 1,908 in the small build, ``make perf``). A bitwise
+candidate that fails both attempts therefore takes about twice the bitwise
+list-8 decode, about 3,176 cycles in the large build and 3,816 in the small
+build, above the per-candidate limits of 1,800 and 2,200. The per-candidate
+limits are met only under the fast rule. This is a known miss of the design,
+and the limits stay those of the requirements. A bitwise job without
+escalation is decoded once at its list size and meets them (``make perf``).
 
 8.9 Figures
 -----------
@@ -2038,7 +2073,8 @@ job that must meet them under the bitwise rule is given a start list code of 0.
 below once escalation is built. None of them has been run, because escalation
 is not built. The targets are those of the requirements, except the aim for
 hit candidates, which is the plan's. Every figure is taken at list size 8, and
-all but the first under the fast rule.
+all but the first under the fast rule. Hit candidates are the candidates that
+carry a DCI, whether or not their job ends as a hit.
 
 =============================================== ===================== ==================
 Figure                                          Target                Make target
@@ -2058,24 +2094,35 @@ prescribed limit of each point (section 6.6)
 Engines busy, the busy tests of section 5.6     92% (large build)     ``make perf``
 with start list 2, both orders
 Es/N0 of 1% block error, N 512, E 864, K 64,    0.3 dB at most from   ``make accuracy``
-K 164, start lists 1 and 2, early exit off and  the floating-point
-at the P1 and P2 limits with T1 = T, gap to the list-8 decoder
-floating-point list-8 decoder
+K 164, start lists 1 and 2, without a limit     the floating-point
+(T = 0) and with EE_DIS clear at the P1 and P2  list-8 decoder
+limits, T1 = T, gap to the floating-point
+list-8 decoder
 Share of frames that needed the retry at those  none                  ``make accuracy``
 points
-Mean count of paths whose CRC is checked at the none                  ``make accuracy``
-end of an attempt, per noise-only candidate
-over both attempts, and the false-alarm rate
-that follows, start lists 1 and 2 against
-list 8 without escalation
+Mean count of checked paths per noise-only      none                  ``make accuracy``
+candidate over both attempts, and the
+false-alarm rate that follows, start lists 1
+and 2 against list 8 without escalation
 =============================================== ===================== ==================
 
-The noise-only target is already missed at P1 without escalation (section 6.6),
-and the plan expects it to hold at P2 and P3 with escalation.
+Under the bitwise rule the cycles of a candidate that fails both attempts are
+expected to miss both limits (section 8.8), which is a known miss of the
+design. The accuracy runs without a limit are the early-exit-off runs of
+section 6.6, with T = 0 in both attempts. The busy figure with escalation is
+measured with start list 2. This manual gives no busy figure with escalation
+until that run, and a miss of the busy target with it is listed as a known
+issue. The noise-only target is already missed at P1 without escalation
+(section 6.6), and the plan expects it to hold at P2 and P3 with escalation.
 
-A false pass at the end of an attempt has a probability of about 2^-24 for
-each checked path and enabled RNTI, so a few thousand noise-only candidates
-expect far less than one and would report 0 with or without escalation. ``make
-accuracy`` therefore reports the mean count of checked paths and the rate that
-follows from it (that count times the enabled RNTIs times 2^-24), not a count
-of false alarms. The requirements set no target for it.
+The checked paths of an attempt are the paths not failed at its last
+information bit, and each of them is checked for every enabled RNTI. An
+attempt that stopped before its last information bit checks none. Under EE_DIS
+an attempt that runs on past its stop point (section 8.3) counts the paths not
+failed at its last information bit all the same. A false pass has a
+probability of about 2^-24 for each checked path and enabled RNTI, so a few
+thousand noise-only candidates expect far less than one and would report 0
+with or without escalation. ``make accuracy`` therefore reports the mean count
+of checked paths and the rate that follows from it (that count times the
+enabled RNTIs times 2^-24), not a count of false alarms. The requirements set
+no target for it.

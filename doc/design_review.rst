@@ -65,8 +65,18 @@ nodes, and 119 sorts at list 8, 77 at list 4 and 35 at list 2), and findings
 in mid-attempt and at a restart, LLR errors, the held result, list-1 starts, a
 start list at or above the list size, two RNTIs that disagree on a CRC bit,
 reset in mid-retry, the small build and a waiting job that moves during a
-retry. Escalation is not built, so none of the covering tests and runs of
-findings 64 to 67 exists yet.
+retry. Section 8 of the specification was then reviewed again in the same way
+from the requirements, the plan, findings 64 to 67 and the sections that it
+cites, and findings 68 to 79 come from that review. Findings 68 to 72 are
+faults shown with a failing case, and findings 73 to 79 are statements that
+could be built or reported in two ways. The cases worked and found to hold
+were EE_DIS against the retry decision and every record, aborts in the first
+attempt, at the restart, in the retry and with the result held, a move during
+a retry, a retry with an earlier result held, reset, LLR errors of the job and
+of an earlier job, start lists and list sizes that change between jobs,
+duplicates, the buffers and store entries, the list-1 rule and the field
+positions. Escalation is not built, so none of the covering tests and runs of
+findings 64 to 79 exists yet.
 
 2. Findings
 ===========
@@ -717,6 +727,158 @@ be wrong or a target missed, and Minor otherwise.
        rate that follows.
      - Not yet run: escalation is not built. Planned: the ``make accuracy``
        report
+   * - 68
+     - A search-set job at N 512, K 164, list size 8, EE_DIS and FAST_DIS set
+       and start list 2 on a noise-only candidate takes about 1,588 cycles for
+       each bitwise attempt, about 3,176 in all against 1,800 in the large build
+       and 3,816 against 2,200 in the small build, while section 8.8 said that
+       the limits hold at every start list. With a DCI found at list 2 the
+       record carries LIST 2 and the list-2 result, against the promise of
+       section 6.8 that FAST_DIS gives the records of release 1.0 bit for bit.
+     - Major
+     - Escalation stays under both rules, because both builds support both rules
+       and every pair of lists. Section 6.8 promises the records of release 1.0
+       only for jobs without escalation. Section 8.8 states that the limits are
+       met only under the fast rule, gives the bitwise figures as a known miss
+       of the design, and no longer says that the limits hold at every start
+       list. The limits stay those of the requirements.
+     - Not yet run: escalation is not built. Planned: ``make perf`` cycles of a
+       candidate that fails both attempts under each rule in both builds, with
+       the bitwise miss in the known issues, and FAST_DIS sets at start list
+       codes of 0 and at or above the list size, bit-exact against the release
+       1.0 model
+   * - 69
+     - An abort of ring 0 while the engines decode a set of 10 jobs of which the
+       model retries 3. The testbench cannot know which retries began before the
+       abort, section 8.5 gave no bound that it could check, and it counted
+       retries started while a row of section 8.7 let a retry that never ran be
+       counted.
+     - Minor
+     - Section 8.5: ENG_RETRY counts restarts entered, in cycle R of the job.
+       After an abort of a ring its sum is exact for the other rings' jobs, plus
+       0 up to the model's retried jobs of the aborted ring.
+     - Not yet run: escalation is not built. Planned: ``abort_random`` and
+       ``abort_search`` with escalation on, ENG_RETRY checked against the bound
+       of section 8.5
+   * - 70
+     - The plan said that a smaller list's best metric is at or above the full
+       list's, and the limit of the first attempt rested on it. A correct prefix
+       that list 8 drops for six cheaper paths, while list 2 keeps it, gives m
+       of 10 at list 2 and at least 23 at list 8 at the next test, so with a
+       limit of 15 list 8 crosses it and list 2 does not.
+     - Minor
+     - Section 8.3 keeps that a smaller list can cross the limit where the full
+       list would not, says that neither smallest metric bounds the other, and
+       leaves T1 to ``make accuracy``.
+     - Not yet run: escalation is not built. Planned: ``make accuracy`` at start
+       lists 1 and 2 with T1 = T at the P1 and P2 limits
+   * - 71
+     - The plan said that the busy target holds with escalation on, which no run
+       supports. At P3 a start list of 2 should bring almost no retries and only
+       shorter hit decodes, and the built feed gives 87.4% at the lowest without
+       escalation (``make feed-model``).
+     - Minor
+     - Section 8.9 claims no busy figure with escalation. The figure is measured
+       with start list 2, and a miss is listed as a known issue.
+     - Not yet run: escalation is not built. Planned: the busy tests of ``make
+       perf`` with start list 2
+   * - 72
+     - Section 8.8 cited section 6.4 for a sort loop of four cycles at every
+       list size of 2 and above, a figure that section 6.4 does not give, and
+       nothing gave the cost of a decision at list 1, on which the budget of
+       start list 1 depends.
+     - Minor
+     - Section 8.8 cites no section for a cycle figure. It gives the list-size
+       dependence of the sort loop as the design's figures of ``make perf`` and
+       says that the cost of an attempt at list 1 is not yet known.
+     - Not yet run: escalation is not built. Planned: ``make perf`` cycles of a
+       candidate that fails both attempts at start lists 1, 2 and 4 in both
+       builds
+   * - 73
+     - Small build, N 512, K 164, EE_DIS set and start list 1, a candidate that
+       fails both attempts. If a list-1 decision passes through the sort loop of
+       four cycles, the list-1 attempt takes at least 587 + 164 x 4 = 1,243
+       cycles, and both attempts at least about 2,306 against 2,200. If it is a
+       one-cycle SC decision the limit is likely met.
+     - Major
+     - Section 8.8: the cost of the list-1 attempt is not yet known, and ``make
+       perf`` measures the budget of start list 1 in both builds. A start list
+       of 1 may miss the small build's 2,200 if a list-1 decision costs a sort
+       loop, which is why start list 2 is recommended.
+     - Not yet run: escalation is not built. Planned: ``make perf`` cycles of a
+       candidate that fails both attempts at start list 1 in both builds, with a
+       miss in the known issues
+   * - 74
+     - ENG_RETRY counted "in the cycle in which the engine restarts", which can
+       be the first cycle of the restart of a few cycles or the cycle that
+       re-enters the root. An abort whose first cycle is the second restart
+       cycle is counted under the first reading and not under the second, and
+       the rows of section 8.7 for an abort at the restart and during the retry
+       overlapped there.
+     - Minor
+     - Section 8.2 names cycle R, the first restart cycle, after the first
+       attempt's last step. ENG_RETRY is incremented in R. An abort whose first
+       cycle is R stops the job, the retry does not run, and ENG_RETRY has
+       counted it. Section 8.7 gives its rows for aborts before, at and after R.
+     - Not yet run: escalation is not built. Planned: ``scl`` testbench aborts
+       with first cycles R - 1, R and R + 1, ENG_RETRY read after each
+   * - 75
+     - The accuracy row of section 8.9 read "early exit off and at the P1 and P2
+       limits", which can mean a limit of 0 or EE_DIS set with the point's
+       limit. A first attempt that crosses the limit is retried under the first
+       reading and final under the second, so the records and the block-error
+       figures differ.
+     - Minor
+     - Section 8.9: early exit off means the limit disabled (T = 0), as in the
+       accuracy runs of section 6.6, and the P1 and P2 runs have EE_DIS clear
+       with the point's limit.
+     - Not yet run: escalation is not built. Planned: ``make accuracy`` at start
+       lists 1 and 2 with T = 0 and at the P1 and P2 limits
+   * - 76
+     - Section 8.6 set the predicted rest again at the restart "as at a job
+       start", which can be read as from N and K alone or from N, K and the
+       attempt's list. The two readings give different moves and busy figures,
+       though the same records.
+     - Minor
+     - Section 8.6: the predicted rest is set from N and K as at a job start
+       (section 5.6), so the restart sets the value that the job's start set.
+     - Not yet run: escalation is not built. Planned: ``scl`` testbench check of
+       the predicted rest at the restart against that at the job's start, and
+       the move tests with escalation on
+   * - 77
+     - The paths "whose CRC is checked at the end of an attempt" can be every
+       surviving path at the last information bit, only the unfailed ones, or
+       under EE_DIS every path of an attempt that ran on. The false-alarm rate
+       that ``make accuracy`` reports differs by orders of magnitude between
+       them.
+     - Minor
+     - Section 8.9: the checked paths of an attempt are the paths not failed at
+       its last information bit, for each enabled RNTI. An attempt that stopped
+       before its last bit checks none, and under EE_DIS an attempt that runs on
+       counts the paths not failed at its last bit all the same.
+     - Not yet run: escalation is not built. Planned: the ``make accuracy``
+       report of checked paths at start lists 1 and 2 against list 8 without
+       escalation, with EE_DIS set and clear
+   * - 78
+     - Section 8.5 bounded ENG_RETRY after an LLR read error by the jobs
+       "dispatched after the failing job", where section 6.6 takes the jobs
+       after it in expansion order that were already dispatched. Dispatch is
+       largest-N first, so the two are different sets of jobs.
+     - Minor
+     - Sections 8.5 and 8.7 use the wording of section 6.6, later in expansion
+       order and already dispatched.
+     - Not yet run: escalation is not built. Planned: ``llr_error_order`` with
+       escalation on, ENG_RETRY checked within the bounds of section 8.5
+   * - 79
+     - The mean decode cycles of "hit candidates" can be taken over candidates
+       that carry a DCI or over jobs that ended as a hit. The second leaves out
+       the frames that fail both attempts, so the figure reads lower against the
+       aim of 75%.
+     - Minor
+     - Section 8.9: hit candidates are the candidates that carry a DCI, whether
+       or not their job ends as a hit.
+     - Not yet run: escalation is not built. Planned: the hit-cycle figures of
+       ``make perf`` at K 64 and K 164
 
 3. Specification check
 ======================

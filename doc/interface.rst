@@ -1831,8 +1831,12 @@ attempts. A smaller list can cross T at a sort where the full list would not.
 The smallest metric of the smaller list can lie above or below that of the full
 list at the same sort, so no value of T1 follows from the metrics alone, and
 ``make accuracy`` decides whether T1 = T keeps the accuracy target at the
-first attempt (section 8.9). If it does not, this section will give T1 as a
-scaled value of T. Until that run, the first attempt uses the descriptor's T.
+first attempt (section 8.9). In the reference model it does at start list 2,
+within 0.17 dB at the P1 and P2 limits, and it does not at start list 1, whose
+curves at those limits never settle below 1% block error, because a list-1
+first attempt that crosses T is final (``make accuracy``). A scaled T1 for
+start list 1 was not studied, so the first attempt uses the descriptor's T and
+start list 2 is the recommended setting.
 
 The stop point of an attempt is the first point at which the early-exit test of
 section 6.6 (after a sort, and under the fast rule also after a node, section
@@ -2025,8 +2029,9 @@ below, for N 512, K 164, E 864 and list size 8 under the fast rule with early
 exit disabled. The list-8 decode alone was measured by ``make perf``. The first
 attempt and the sum are estimates from a walk of the code (12 repetition, 11
 rate-1 and 12 SPC nodes, 119 sorts at list 8 against 35 at list 2, four cycles
-a sort), and the restart adds a few cycles to the sum. The figures of the
-reference model and of ``make perf`` will replace the estimates once
+a sort), and the restart adds a few cycles to the sum. ``make feed-model``
+times the same decodes on the reference model's list-2 node walk with a
+restart of one cycle. The figures of ``make perf`` will replace both once
 escalation is built.
 
 =============================================== ============= =============
@@ -2034,7 +2039,9 @@ Decode                                          Large build   Small build
 =============================================== ============= =============
 List 8 alone (``make perf``)                    743           1,063
 First attempt at list 2 (estimate)              about 407     about 764
+First attempt at list 2 (``make feed-model``)   407           727
 Both attempts, list 2 then list 8 (estimate)    about 1,150   about 1,830
+Both attempts (``make feed-model``)             1,151         1,791
 Per-candidate limit                             1,800         2,200
 =============================================== ============= =============
 
@@ -2070,8 +2077,9 @@ escalation is decoded once at its list size and meets them (``make perf``).
 -----------
 
 ``make accuracy`` and ``make perf`` report the figures listed in the table
-below once escalation is built. None of them has been run, because escalation
-is not built. The targets are those of the requirements, except the aim for
+below once escalation is built. The ``make accuracy`` figures have been run
+on the reference model, and the README gives them. The ``make perf`` figures
+have not been run, because escalation is not built. The targets are those of the requirements, except the aim for
 hit candidates, which is the plan's. Every figure is taken at list size 8, and
 all but the first under the fast rule. Hit candidates are the candidates that
 carry a DCI, whether or not their job ends as a hit.

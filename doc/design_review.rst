@@ -615,8 +615,8 @@ be wrong or a target missed, and Minor otherwise.
      - Section 5.6: no copy is made from a read that failed, and every job
        that waits to share it reads its own LLRs, so each job has the outcome
        of its own read.
-     - ``rrec`` testbench (source read error with sharers waiting),
-       ``share_llr_error``
+     - Not yet run in the ``rrec`` testbench, because LLR sharing is not
+       built. ``share_llr_error`` passes with every job reading its own LLRs
    * - 57
      - The port check that every beat of a decoded job is read while the job
        is open failed a correct design, because a job of a set posted after
@@ -632,21 +632,22 @@ be wrong or a target missed, and Minor otherwise.
      - Major
      - Section 5.6: a copy that has started runs to its end and its buffer is
        freed then, and a copy that has not started is not made.
-     - ``rrec`` testbench (abort before and during a copy), ``share_abort``
+     - Not yet run in the ``rrec`` testbench, because LLR sharing is not
+       built. ``share_abort`` passes with every job reading its own LLRs
    * - 59
      - A source whose read failed was never recovered, so its copies never
        ended and its buffer and its sharers' slots were held for good.
      - Medium
      - Fixed with finding 56: a failed source read ends the wait of its
        sharers, which read their own LLRs.
-     - ``rrec`` testbench (source read error with sharers waiting)
+     - Not yet run, because LLR sharing is not built
    * - 60
      - A source buffer freed in the cycle in which rate recovery takes a job
        with its key had no outcome, so the job could copy the LLRs of the
        buffer's next job.
      - Medium
      - Section 5.6: such a buffer is not a source.
-     - ``rrec`` testbench (release in the cycle of the lookup)
+     - Not yet run, because LLR sharing is not built
    * - 61
      - The port checks pass a share keyed without E (two candidates at one
        address with E 864 and E 600). Only a record check with a DCI hidden

@@ -677,12 +677,33 @@ nodes with several live paths      Node decoding against a brute force over ever
                                    finding 47), SPC with odd parity and tied magnitudes, the
                                    rate-0 node of -100 and -100, and random nodes
 node walk counts                   Nodes of each type and sorts at N 512, K 164, list 8
+no escalation equals release 1.1   Digest of 384 decodes (both rules, lists 1 to 8, up to four
+                                   RNTIs, drawn EE_DIS and limits, every sort) against one
+                                   recorded from the model before escalation, with the start
+                                   list unset, 0, at the list size and at 8
+escalation retry count             Retries of 720 escalating jobs against a replay of the
+                                   retry rule on the first attempt's sorts, never more than
+                                   two attempts
+first attempt kept at start list   A final first attempt equals a plain decode at the start
+                                   list, with that list in the result
+retry equals a list-L decode       A retried job equals a plain decode at its list size, and
+                                   its trace is the first attempt's sorts and then the
+                                   retry's
+EE_DIS changes no escalated result Record, list and retry equal with EE_DIS set and clear on
+                                   720 escalating jobs, among them first attempts above the
+                                   limit whose paths all fail later
+list-1 attempts vs SC recursion    List-1 first attempts against the SC decision on every
+                                   bit, both rules
 ================================== ==========================================================
 
 ``make accuracy`` (outside CI) finds point p1, searches the prescribed limit of
 each point over DCI sizes and list sizes, and compares the fixed-point list-8
 decoder, with early exit off and at each setting, against the floating-point
-list-8 decoder at N = 512 for K = 64 and K = 164. ``make ee-study`` (outside CI)
+list-8 decoder at N = 512 for K = 64 and K = 164. It does the same for
+adaptive list escalation from list 1 and from list 2 to list 8 under the fast
+rule, and reports the share of frames retried and, for noise-only candidates,
+the mean count of paths that reach the last information bit within the limit
+over both attempts, with the false-alarm rate that follows. ``make ee-study`` (outside CI)
 compares early-exit rules on noise-only candidates and reports figures only.
 ``make rank-study`` (outside CI) draws noisy list-2 and list-4 frames until 30
 decode differently when failed candidates are ranked last, counts the frames

@@ -2123,11 +2123,13 @@ until that run, and a miss of the busy target with it is listed as a known
 issue. The noise-only target is already missed at P1 without escalation
 (section 6.6), and the plan expects it to hold at P2 and P3 with escalation.
 
-The checked paths of an attempt are the paths not failed at its last
-information bit, and each of them is checked for every enabled RNTI. An
-attempt that stopped before its last information bit checks none. Under EE_DIS
-an attempt that runs on past its stop point (section 8.3) counts the paths not
-failed at its last information bit all the same. A false pass has a
+The checked paths of an attempt are the paths not failed and not above the
+limit at its last information bit, and each of them is checked for every
+enabled RNTI. A path above the limit gives no hit, so it is not counted. An
+attempt that stopped before its last information bit checks none. ``make
+accuracy`` counts the paths with EE_DIS set, under which every attempt reaches
+its last information bit and the retry is the same (section 8.3), so its count
+bounds the count with early exit on from above. A false pass has a
 probability of about 2^-24 for each checked path and enabled RNTI, so a few
 thousand noise-only candidates expect far less than one and would report 0
 with or without escalation. ``make accuracy`` therefore reports the mean count

@@ -1305,15 +1305,36 @@ m092   shm_dma_split.sv        The beats left after a burst subtract the        
 m093   shm_dma_split.sv        The next burst's block address steps backward    dma-b0
 ====== ======================= ================================================ ==========
 
+Six rows were drawn on the lines changed by the eight-entry store and the start
+in the cycle after a decode ends. They are listed in the table below.
+
+====== ======================= ================================================ ==========
+Row    File                    Fault                                            Test
+====== ======================= ================================================ ==========
+m094   shm_cons_store.sv       The chosen entry is the victim on a hit and the  store-b0
+                               hit entry on a miss
+m095   shm_cons_store.sv       A take lowers the chosen entry's reference count store-b0
+                               instead of raising it
+m096   shm_cons_store.sv       The entry given back is the victim on a hit and  store-b0
+                               the hit entry on a miss
+m097   shm_scl.sv              Room at a decode's end read from the other       scl-b0
+                               result-buffer signal, swapped with the one used
+                               at other times
+m098   shm_scl.sv              The job beside a decode is never taken in the    scl-b0
+                               decode's last cycle
+m099   shm_scl_hold.sv         The result buffer's spare room read from the     scl-b0
+                               wrong entry
+====== ======================= ================================================ ==========
+
 The results of all rows are given in the table below. They are those of the
 run of ``make mutants`` in the CI run on 8 cores that the README gives (commit
-8c1af64), and the run on two cores gave the same.
+8b1a4c8).
 
 =============================================== ============ ===================== ================
 Figure                                          Result       Target                Make target
 =============================================== ============ ===================== ================
-Rows in the table                               91           30 or more            ``make mutants``
-Killed                                          83           every row not proved  ``make mutants``
+Rows in the table                               97           30 or more            ``make mutants``
+Killed                                          89           every row not proved  ``make mutants``
                                                              or waived
 Proved equivalent                               6            every survivor        ``make mutants``
 Waived                                          2            at most 2             ``make mutants``

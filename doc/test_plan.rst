@@ -35,8 +35,9 @@ testbench is converted with Verilator's gate optimization alone
 one core against 8 s, for a run of about 3 s either way. On four cores
 or more ``make formal`` runs beside the other targets, which run at a lower
 priority so that no proof is slowed towards its time limit. On a clean clone
-with an empty HOME, ``.ci/run`` took 1,348 s (22 minutes) on 8 cores (commit 8c1af64) and
-4,277 s (71 minutes) confined to two cores (commit f6aaabe), against an aim
+with an empty HOME, ``.ci/run`` took 1,224 s (20 minutes) on 8 cores (commit
+8b1a4c8) and 4,450 s (74 minutes) confined to two cores (commit 038f9e8),
+against an aim
 of about 30 minutes on 8 cores and under 100 minutes on two. The README gives
 each target's time.
 
@@ -1098,12 +1099,12 @@ beats at its offset, which is more than the proof's byte pattern per client.
 ----------------------
 
 Every task passes. The run time of each task is printed in the summary of
-``make formal``. The whole target, with its eight simulation runs, took 194 s
+``make formal``. The whole target, with its eight simulation runs, took 125 s
 at ``-j8`` beside the other targets in the CI run on 8 cores that the README
-gives (commit 8c1af64), and 344 s in the run confined to two cores (commit
-f6aaabe). In the first, the longest tasks were formal-move:feed (190 s),
-formal-move:cover (130 s) and formal-dma:delivery (124 s), which checks the
-64-beat LLR bursts.
+gives (commit 8b1a4c8), and 238 s in the run confined to two cores (commit
+038f9e8). In the first, the longest tasks were formal-move:feed (121 s),
+formal-dma:delivery (117 s), which checks the 64-beat LLR bursts, and
+formal-move:cover (113 s).
 
 The realignment FIFO of each DMA read client has one place more than the burst
 limit. An entry is popped one cycle after the last burst of its request
@@ -1381,7 +1382,7 @@ was hit, or when a cover point has no hit or is missing from the data.
 -----------
 
 The figures below are those of ``make coverage`` in the CI run of this
-revision confined to two cores on a clean clone (commit f6aaabe, seed 1), over
+revision confined to two cores on a clean clone (commit 038f9e8, seed 1), over
 the unit testbenches
 and the top-level tests of both builds. The construction store is counted with
 cons. Lines and branches are counted after the exclusions of section 8.3, and
@@ -1391,23 +1392,23 @@ cons. Lines and branches are counted after the exclusions of section 8.3, and
 Unit     Lines         Lines %   Branch arms      Arms %    Make target
 ======== ============= ========= ================ ========= ==============
 common   139 of 139    100.0%    81 of 81         100.0%    make coverage
-cons     670 of 670    100.0%    246 of 247       99.6%     make coverage
+cons     674 of 674    100.0%    248 of 249       99.6%     make coverage
 dma      235 of 235    100.0%    99 of 99         100.0%    make coverage
 enc      746 of 746    100.0%    376 of 378       99.5%     make coverage
 regs     527 of 527    100.0%    310 of 310       100.0%    make coverage
 rrec     324 of 324    100.0%    126 of 126       100.0%    make coverage
-scl      1067 of 1081  98.7%     458 of 470       97.4%     make coverage
-search   897 of 897    100.0%    321 of 322       99.7%     make coverage
+scl      1071 of 1085  98.7%     461 of 473       97.5%     make coverage
+search   897 of 897    100.0%    322 of 322       100.0%     make coverage
 top      4 of 4        100.0%    none             -         make coverage
 pkg      34 of 34      100.0%    9 of 12          75.0%     make coverage
-Total    4643 of 4657  99.7%     2026 of 2045     99.1%     make coverage
+Total    4651 of 4665  99.7%     2032 of 2050     99.1%     make coverage
 ======== ============= ========= ================ ========= ==============
 
 All 135 cover points were hit. The code that stays uncovered is listed with
 its reasons in section 8.5. The functions of shm_pkg (34 lines and 12 branch
 arms) are counted in this run and were not counted in the run of release 1.1,
 since the package took the sub-block pattern. Why the simulator now counts
-them was not looked into. ``make coverage`` took 6 s in that
+them was not looked into. ``make coverage`` took 4 s in that
 run, because ``make test`` had built and run every test with the
 instrumentation.
 
@@ -1563,8 +1564,6 @@ shm_enc_out_ilv.sv:121, then arm       Unreachable as far as read: E_r below the
                                        or more meets. Not excluded, because not proved
 shm_enc_out_ilv.sv:316, else arm       Not reached. No test held the interleaver without
                                        an advance in that branch
-shm_search_window.sv:265, else arm     Not reached. No engine result arrived for a window
-                                       tag of an aborted ring in any test
 shm_scl_cycles.sv:95, else arm         The predicted rest never falls below the bound of
                                        a node decoded whole. Not reached
 shm_scl_ctrl.sv:337 to 340, else arm   A leaf pair whose feed entry arrives only after the

@@ -29,6 +29,7 @@ REGRESS_PERF_RESULTS := $(foreach seed,$(REGRESS_PERF_SEEDS), \
 # as unit/<unit>-b<build>/seed<N> or harness/<build>/<test>/seed<N>
 REGRESS_PINNED  := harness/large/enable_clear/seed11 harness/small/enable_clear/seed18 \
                    harness/large/perf_busy/seed6 harness/large/perf_busy_lat150/seed6 \
+                   unit/search-b0/seed14 \
                    $(foreach build,large small,harness/$(build)/window_deep/seed10 \
                      harness/$(build)/ee_limit_edge/seed18) \
                    $(foreach build,large small,$(foreach seed,3 5 11 14 16, \

@@ -35,8 +35,8 @@ testbench is converted with Verilator's gate optimization alone
 one core against 8 s, for a run of about 3 s either way. On four cores
 or more ``make formal`` runs beside the other targets, which run at a lower
 priority so that no proof is slowed towards its time limit. On a clean clone
-with an empty HOME, ``.ci/run`` took 1,224 s (20 minutes) on 8 cores (commit
-8b1a4c8) and 4,450 s (74 minutes) confined to two cores (commit 038f9e8),
+with an empty HOME, ``.ci/run`` took 1,221 s (20 minutes) on 8 cores (commit
+36d58a4) and 4,450 s (74 minutes) confined to two cores (commit 038f9e8),
 against an aim
 of about 30 minutes on 8 cores and under 100 minutes on two. The README gives
 each target's time.
@@ -1099,12 +1099,12 @@ beats at its offset, which is more than the proof's byte pattern per client.
 ----------------------
 
 Every task passes. The run time of each task is printed in the summary of
-``make formal``. The whole target, with its eight simulation runs, took 125 s
+``make formal``. The whole target, with its eight simulation runs, took 99 s
 at ``-j8`` beside the other targets in the CI run on 8 cores that the README
-gives (commit 8b1a4c8), and 238 s in the run confined to two cores (commit
-038f9e8). In the first, the longest tasks were formal-move:feed (121 s),
-formal-dma:delivery (117 s), which checks the 64-beat LLR bursts, and
-formal-move:cover (113 s).
+gives (commit 36d58a4), and 238 s in the run confined to two cores (commit
+038f9e8). In the first, the longest tasks were formal-move:feed (96 s),
+formal-dma:delivery (92 s), which checks the 64-beat LLR bursts, and
+formal-move:cover (80 s).
 
 The realignment FIFO of each DMA read client has one place more than the burst
 limit. An entry is popped one cycle after the last burst of its request
@@ -1329,7 +1329,7 @@ m099   shm_scl_hold.sv         The result buffer's spare room read from the     
 
 The results of all rows are given in the table below. They are those of the
 run of ``make mutants`` in the CI run on 8 cores that the README gives (commit
-8b1a4c8).
+36d58a4), and the run on two cores (commit 038f9e8) gave the same.
 
 =============================================== ============ ===================== ================
 Figure                                          Result       Target                Make target

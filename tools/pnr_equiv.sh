@@ -98,18 +98,23 @@ run_check() {
   return $status
 }
 
-# The strict form first. Where the reference holds an x (findings of kind x),
-# the tool's own rule is to let it stand for any value, and the result says so.
+# The strict form first. Only where it gives no answer (exit 2) and the
+# reference holds an x (findings of kind x) is it run again with that x
+# taken as any value. A difference or any other exit fails the unit.
 status=0
 run_check free || status=$?
-if [[ $status -ne 0 ]] && grep -q '^x ' "$rundir/in/findings.txt"; then
+if [[ $status -eq 2 ]] && grep -q '^x ' "$rundir/in/findings.txt"; then
+  strict=$status
   status=0
   run_check dont_care || status=$?
   if [[ $status -eq 0 ]]; then
-    echo "proved-x-dont-care" > "$rundir/result.txt"
-    echo "pnr_equiv.sh: $top proved equal to its RTL with its x as don't-care"
+    echo "proved-x-dont-care strict-exit $strict" > "$rundir/result.txt"
+    echo "pnr_equiv.sh: $top proved equal to its RTL with its x as don't-care, after strict exit $strict"
     exit 0
   fi
+  echo "failed exit $status after strict exit $strict" > "$rundir/result.txt"
+  echo "pnr_equiv.sh: $top is not proved equal to its RTL (exit $status after strict exit $strict), see $rundir/run.log" >&2
+  exit 1
 fi
 if [[ $status -ne 0 ]]; then
   echo "failed exit $status" > "$rundir/result.txt"

@@ -76,10 +76,13 @@ def layout_results(root, layout):
             raise ReportError(f"{layout}: no {key} in 5_2_route.json")
         result[name] = int(route[key])
 
-    # The equivalence step leaves one word: proved, proved-x-dont-care (an x of
-    # the RTL taken as any value) or failed.
+    # The equivalence step leaves proved, failed, or proved-x-dont-care with
+    # the strict check's exit. The last counts only after no answer (exit 2).
     verdict = root / "equiv" / "result.txt"
-    result["equiv"] = verdict.read_text().split()[0] if verdict.is_file() else "not run"
+    words = verdict.read_text().split() if verdict.is_file() else ["not run"]
+    if words[0] == "proved-x-dont-care" and words[1:] != ["strict-exit", "2"]:
+        words = ["failed", "retried", "after"] + words[1:]
+    result["equiv"] = words[0] if words[0].startswith("proved") else " ".join(words)
     return result
 
 

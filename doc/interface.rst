@@ -125,6 +125,11 @@ LLR reads (read ID 2)               1 KB       64 beats
 Every other read, every write       256 bytes  16 beats
 =================================== ========== ==============
 
+A candidate table is read in accesses of 16 entries, so a table of 18 entries
+at an address ending in 0x030 is read as bursts of 13 and 3 beats and then one
+of 2 beats. Coded bits are written in one access per code block, and a byte
+that holds bits of both blocks is written with the second.
+
 The LLR reads take the longer bursts because they alone are bound by the read
 latency. Eight 64-beat bursts in flight can hold 8 KB, where eight 16-beat bursts
 hold 2 KB. The reads of a job still wait for a free LLR buffer, and at a read
@@ -396,6 +401,9 @@ RING_STAT restart (STOPPED written 1) while     Ignored. The ring stops when the
 RING_STAT.ABORTING is set
 RING_PROD write during an abort                 The index is taken. The descriptors it adds
                                                 are read after the ring is restarted.
+B of a completion record write in the cycle in  The completion is signalled by that set and
+which the count or timer condition sets         counts toward no later one.
+IRQ_STATUS.CPL
 =============================================== ==================================================
 
 By the rule of section 2.3, a restart or an ABORT accepted in the last cycle in
@@ -702,11 +710,13 @@ last restarted is at least COAL_COUNT, or when at least COAL_TIMER cycles have
 passed since CPL_PROD was incremented for the oldest of those completions. Both
 conditions are evaluated in every cycle. A write that lowers COAL_COUNT or
 COAL_TIMER to a value that the count or the time waited has already reached
-therefore sets CPL at once, and so does a write of COAL_TIMER from 0 while a
-completion waits. The count and the timer restart whenever CPL is set by either
-condition, also when the bit is already set. IRQ_STATUS.ERR is set by a
-descriptor read error or a completion record write error, and IRQ_STATUS.ABORT
-when an abort ends. Section 3.2 gives the cycles of these changes.
+therefore sets CPL at once. The time waited is counted from the oldest
+unsignalled completion also while COAL_TIMER is 0, so a write of COAL_TIMER from
+0 sets CPL at once only when that time has reached the new value. The count and
+the timer restart whenever CPL is set by either condition, also when the bit is
+already set. IRQ_STATUS.ERR is set by a descriptor read error or a completion
+record write error, and IRQ_STATUS.ABORT when an abort ends. Section 3.2 gives
+the cycles of these changes.
 
 5.4 Search sets
 ---------------
@@ -966,15 +976,21 @@ are never dispatched (section 6.6).
 The feed is sized with the schedule model of ``make feed-model``. It runs two
 mixes through a cycle model of the LLR reads, the buffers, construction, slot
 fills and both engines, with decode times from the reference model's fast rule
-on the engine's schedule. The test mix is that of the busy test (48 candidates
-at A 40, a third each at N 128, 256 and 512, six hiding a DCI, at the P3 point
-with early exit). The search mix is defined below. On seed 1 the model gives
-the release 1.0 busy figures under the fast rule within 1.5 to 2.3 points, on
-the high side. Each mix is run over seeds 1 to 21 in both orders, 42 busy
-figures, at the test's memory settings (read latency of 2 to 24 cycles, 70% of
-cycles ready on each channel) and again at a read latency fixed at 150 cycles.
-The model draws its own LLR bytes, so its stopping points differ job by job
-from the testbench's.
+on the engine's schedule. The test mix is the busy test's mix, and both mixes
+are defined below. On seed 1 the model gives the release 1.0 busy figures under
+the fast rule within 1.5 to 2.3 points, on the high side. Each mix is run over
+seeds 1 to 21 in both orders, 42 busy figures, at the test's memory settings
+(read latency of 2 to 24 cycles, 70% of cycles ready on each channel) and again
+at a read latency fixed at 150 cycles. The model draws its own LLR bytes, so its
+stopping points differ job by job from the testbench's.
+
+The busy test's mix is one search set of 48 candidates at A 40 and the P3
+point with early exit, sixteen each at E 108, 216 and 432 (N 128, 256 and 512).
+In aggregation-level order they are listed by E, smallest first. Candidates 3,
+11, 19, 27, 35 and 43 of that list, two at each E, hide a DCI, and in random
+order the list is then shuffled with draws from the seed. The busy figure is
+the lower engine's count of decode cycles as a share of the cycles from the
+first decode start on either engine to the last decode end.
 
 The search mix is one search set of 48 candidates at aggregation levels 1 to
 16, with E = 108 times the level, as listed in the table below.
@@ -1009,8 +1025,8 @@ The set is built by the rules below.
   capacity is 16.
 
 Every hidden DCI must be found with its size and RNTI, and the busy figure is
-taken as in the busy test. The rate of each resource of the feed is given in
-the table below, in cycles per job of each mix. The construction with the
+taken as for the busy test's mix. The rate of each resource of the feed is given
+in the table below, in cycles per job of each mix. The construction with the
 store counts one construction for each pair of A and E in a set.
 
 =============================================== ========== ==========

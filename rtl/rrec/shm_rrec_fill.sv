@@ -91,12 +91,14 @@ module shm_rrec_fill
     end
   end
 
+  // The lanes below the shift in a job's first beat are punctured positions.
+  // They take 0 rather than carry_q, which holds nothing of this job there.
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
       if (4'(j) >= shift) begin
         aligned[j] = llr[4'(j)-shift];
       end else begin
-        aligned[j] = carry_q[4'(j)-shift];
+        aligned[j] = first_beat_q ? '0 : carry_q[4'(j)-shift];
       end
       live[j] = (beat_base + SHM_E_W'(j)) < e_i;
     end

@@ -1,4 +1,3 @@
-dv/lint/shm_waivers.vlt
 rtl/pkg/shm_pkg.sv
 -f rtl/common/common.f
 -f rtl/rrec/rrec.f

@@ -400,6 +400,10 @@ module tb_rrec;
   endfunction
 
   function automatic void build_list();
+    // first job after reset, puncturing with N - E = 40 (a shift of 8)
+    add_job(216, 8, 1, 0);
+    jobs[0].read_errors = 1'b0;
+
     // every N and mode, aligned and partial beats
     for (int n_log = 5; n_log <= 9; n_log++) begin
       int n = 1 << n_log;
@@ -1229,8 +1233,12 @@ module tb_rrec;
   // Run control
   // ===========================================================================
 
+  // The random start state seldom gives carry_q the value -128, so it is
+  // placed in every lane before reset ends. The first job punctures with a
+  // shift, and its first beat must not take these lanes into the bank.
   initial begin
     repeat (3) @(posedge clk);
+    for (int j = 0; j < SHM_ROW_LLRS; j++) u_dut.u_fill.carry_q[j] = -8'sd128;
     #1 rst_ni = 1'b1;
   end
 

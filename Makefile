@@ -179,7 +179,7 @@ unit-tests:
 	for test in $(UNIT_TESTS); do \
 	  result=$$(cat $(BUILD_DIR)/unit/$$test.result); \
 	  unit=$${test%-b*}; \
-	  known=$$(grep -v '^#' $(KNOWN_FAILING) | awk -v t=$$test -v u=$$unit '$$1 == t || $$1 == u' | head -n 1); \
+	  known=$$(bash $(KNOWN_JUDGE) $(KNOWN_FAILING) $(SEED) $$test $$unit); \
 	  case "$$result" in \
 	    PASS) echo "  PASS  $$test";; \
 	    *) if [ -n "$$known" ]; then echo "  KNOWN $$test: $$result ($$known)"; \

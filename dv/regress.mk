@@ -83,29 +83,32 @@ $(REGRESS_DIR)/harness/%.result: $(REGRESS_HARNESS_BIN) FORCE
 	@set -- $(subst /, ,$*); build=$$1; test=$$2; seed=$${3#seed}; log=$(REGRESS_DIR)/harness/$*.log; \
 	timeout $(REGRESS_TIMEOUT) $(HARNESS_OUT)/$$build/shm_harness --test $$test --seed $$seed \
 	  --vectors $(HARNESS_VECTORS) +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; rc=$$?; \
-	if [ $$rc = 0 ] && grep -q "^PASS $$test\$$" $$log; then result=PASS; \
-	else result="FAIL (exit status $$rc, see $$log)"; fi; \
+	result=$$(bash $(KNOWN_JUDGE) $(KNOWN_FAILING) $$seed $$test $$test:$$build $$log $$rc); \
+	case $$result in PASS|KNOWN*) ;; *) result="$${result:-FAIL (not judged)}, see $$log";; esac; \
 	echo "$$result" > $@; echo "regress: $$build $$test seed $$seed $$result"
 
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
 
-# A failure is known when dv/known_failing.txt names the test alone, for one build
-# (<test>:<build>, <unit>-b<build>) or for one seed (<name>@<seed>). A known
-# failure is reported, but does not fail the target.
+# A unit run is known when dv/known_failing.txt names it alone, for one build
+# (<unit>-b<build>) or for its seed (<name>@<seeds>). A top-level run is
+# judged by $(KNOWN_JUDGE) when it ends, and its result already says KNOWN.
+# A known failure is reported, but does not fail the target.
 define regress_summary
-	@known_list=$$(grep -v '^#' $(KNOWN_FAILING) | awk '{print $$1}'); \
-	passed=0; known=0; failed=0; \
+	@passed=0; known=0; failed=0; \
 	for result in $(1); do \
 	  set -- $$(echo $${result#$(REGRESS_DIR)/} | tr / ' '); \
-	  if [ "$$1" = unit ]; then name=$$2; alias=$${2%-b*}; seed=$${3%.result}; \
-	  else name=$$3; alias=$$3:$$2; seed=$${4%.result}; fi; \
-	  seed=$${seed#seed}; \
-	  if [ "$$(cat $$result)" = PASS ]; then passed=$$((passed + 1)); \
-	  elif echo "$$known_list" | grep -qx -e "$$name" -e "$$alias" -e "$$name@$$seed" -e "$$alias@$$seed"; then \
-	    known=$$((known + 1)); echo "  KNOWN $$1 $$2 $$3 $${4:-} $$(cat $$result)"; \
-	  else failed=$$((failed + 1)); echo "  FAIL  $$1 $$2 $$3 $${4:-} $$(cat $$result)"; fi; \
+	  verdict=$$(cat $$result); \
+	  if [ "$$1" = unit ] && [ "$$verdict" != PASS ] && seed=$${3%.result} && \
+	     bash $(KNOWN_JUDGE) $(KNOWN_FAILING) $${seed#seed} $$2 $${2%-b*} > /dev/null; then \
+	    verdict="KNOWN $$verdict"; \
+	  fi; \
+	  case $$verdict in \
+	    PASS) passed=$$((passed + 1));; \
+	    KNOWN*) known=$$((known + 1)); echo "  KNOWN $$1 $$2 $$3 $${4:-} $${verdict#KNOWN }";; \
+	    *) failed=$$((failed + 1)); echo "  FAIL  $$1 $$2 $$3 $${4:-} $$verdict";; \
+	  esac; \
 	done; \
 	echo "$(2): $$passed passed, $$known known failures, $$failed failed"; \
 	[ $$failed = 0 ]

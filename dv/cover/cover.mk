@@ -24,8 +24,8 @@ COVER_HARNESS_DATS := $(foreach build,$(HARNESS_BUILDS),\
 # The instrumented builds and runs are those of make test, which leave their
 # coverage files in $(COVER_DATA). Only what is missing or out of date is built
 # and run here. A test that fails or crashes fails this target unless
-# $(KNOWN_FAILING) lists it, by the same names as make test. A listed test must
-# still write its coverage file.
+# $(KNOWN_FAILING) excuses it as in make test, whose harness summary this
+# target reads. A listed test must still write its coverage file.
 # As in make test, the unit runs go through a make of their own. With test
 # among the goals they wait for it and find its runs up to date.
 cover-unit-data: $(COVER_UNIT_ORDER)
@@ -36,7 +36,7 @@ cover-units: $(if $(filter test,$(MAKECMDGOALS)),| unit-tests)
 	for test in $(UNIT_TESTS); do \
 	  unit=$${test%-b*}; dat=$(COVER_DATA)/unit/$$test.dat; \
 	  result=$$(cat $(BUILD_DIR)/unit/$$test.result); \
-	  known=$$(grep -v '^#' $(KNOWN_FAILING) | awk -v t=$$test -v u=$$unit '$$1 == t || $$1 == u' | head -n 1); \
+	  known=$$(bash $(KNOWN_JUDGE) $(KNOWN_FAILING) $(SEED) $$test $$unit); \
 	  if [ "$$result" = PASS ]; then echo "coverage: unit $$test PASS"; \
 	  elif [ -n "$$known" ]; then echo "coverage: unit $$test KNOWN-FAIL, $$result"; \
 	  else echo "coverage: unit $$test $$result"; failed=$$((failed + 1)); fi; \

@@ -9,6 +9,7 @@ HARNESS_SEED     ?= 1
 HARNESS_JOBS     ?= 4
 HARNESS_VECTORS  := $(BUILD_DIR)/vectors
 HARNESS_KNOWN    := dv/known_failing.txt
+KNOWN_JUDGE      := $(HARNESS_DIR)/shm_known.sh
 HARNESS_BUILDS   := large small
 
 HARNESS_TESTS    := e2e_single search_blind list1_sc bec_bound round_trip rm_modes \
@@ -85,7 +86,7 @@ harness-build: $(foreach b,$(HARNESS_BUILDS),$(HARNESS_OUT)/$(b)/shm_harness)
 HARNESS_SUMMARY  := $(HARNESS_OUT)/summary.log
 HARNESS_INPUTS   := $(foreach b,$(HARNESS_BUILDS),$(HARNESS_OUT)/$(b)/shm_harness) \
                     $(HARNESS_VECTORS)/dci_al8_al16.txt $(HARNESS_VECTORS)/pbch_frames.txt \
-                    $(HARNESS_DIR)/harness.mk $(HARNESS_DIR)/shm_run.sh $(HARNESS_KNOWN) \
+                    $(HARNESS_DIR)/harness.mk $(HARNESS_DIR)/shm_run.sh $(KNOWN_JUDGE) $(HARNESS_KNOWN) \
                     $(HARNESS_OUT)/run.settings
 
 $(HARNESS_SUMMARY): $(HARNESS_INPUTS)

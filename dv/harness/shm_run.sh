@@ -50,6 +50,7 @@ done | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"'
 # Summary
 # -----------------------------------------------------------------------------
 
+judge=$(dirname "$0")/shm_known.sh
 passed=0
 failed=0
 known_failed=0
@@ -58,18 +59,20 @@ for build in $builds; do
     log="$out/logs/$build.$test.log"
     rc=$(cat "$log.rc" 2>/dev/null || echo 99)
     grep -h "FIGURE" "$log" 2>/dev/null | sed "s/^ *FIGURE/FIGURE $build/"
-    if [ "$rc" = 0 ] && grep -q "^PASS $test\$" "$log"; then
-      echo "PASS $build $test"
-      passed=$((passed + 1))
-    elif [ -f "$known" ] && grep -Eq "^($test|$test:$build)([[:space:]]|\$)" "$known"; then
-      echo "KNOWN-FAIL $build $test (listed in $known)"
-      grep "^ *FAIL " "$log" | head -12 | sed 's/^ */    /'
-      known_failed=$((known_failed + 1))
-    else
-      echo "FAIL $build $test (log $log)"
-      grep -A3 "FAIL " "$log" | head -24 | sed 's/^/    /'
-      failed=$((failed + 1))
-    fi
+    verdict=$(bash "$judge" "$known" "$seed" "$test" "$test:$build" "$log" "$rc")
+    case $verdict in
+      PASS)
+        echo "PASS $build $test"
+        passed=$((passed + 1));;
+      KNOWN*)
+        echo "KNOWN-FAIL $build $test ${verdict#KNOWN }, listed in $known"
+        grep "^ *FAIL " "$log" | head -12 | sed 's/^ */    /'
+        known_failed=$((known_failed + 1));;
+      *)
+        echo "FAIL $build $test ${verdict#FAIL } (log $log)"
+        grep -A3 "FAIL " "$log" | head -24 | sed 's/^/    /'
+        failed=$((failed + 1));;
+    esac
   done
 done
 

@@ -7,7 +7,7 @@ GATE_OUT     := $(BUILD_DIR)/gate
 GATE_NETLIST := $(BUILD_DIR)/synth/b1/shm_syn_top.v
 GATE_CELLS   := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_MODELS  := dv/gate/fakeregfile_32x46.sv
+GATE_MODELS  := dv/gate/fakeregfile_32x46.sv dv/gate/fakeregfile_128x64.sv
 GATE_TEST    ?= e2e_single
 
 .PHONY: gate-test gate-reset gate-harness

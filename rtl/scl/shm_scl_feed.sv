@@ -307,26 +307,44 @@ module shm_scl_feed
   no_queue_underflow :
   assert property (@(posedge clk) disable iff (!rst_ni) pop_i |-> valid_o);
 
+  // The feed goes on issuing after the last unit of its job while the active
+  // slot holds a job of larger N that has not started. Such units read role
+  // rows that may not have been written since reset, and the start flushes
+  // them, so the unit checks take only the units of the started job.
+  logic [8:0] job_pairs_q;
+  logic       job_unit;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_pairs_q <= '0;
+    end else if (start_i) begin
+      job_pairs_q <= pairs;
+    end
+  end
+
+  assign job_unit = issue && !start_i && pair_q < job_pairs_q;
+
   // a unit stays inside its role row and inside the code
   unit_inside_row :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      issue |-> 32'(row_pair) + (1 << (unit_stage - 1'b1)) <= RowPairs
-                && 32'(pair_q) + (1 << (unit_stage - 1'b1)) <= 32'(pairs));
+      job_unit |-> 32'(row_pair) + (1 << (unit_stage - 1'b1)) <= RowPairs
+                   && 32'(pair_q) + (1 << (unit_stage - 1'b1)) <= 32'(pairs));
 
   unit_aligned :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      issue |-> (32'(row_pair) & ((1 << (unit_stage - 1'b1)) - 1)) == 0);
+      job_unit |-> (32'(row_pair) & ((1 << (unit_stage - 1'b1)) - 1)) == 0);
 
   pair_units_bitwise :
-  assert property (@(posedge clk) disable iff (!rst_ni) issue && !fast_q |-> !unit_node);
+  assert property (@(posedge clk) disable iff (!rst_ni) job_unit && !fast_q |-> !unit_node);
 
   list1_rate0_only :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      issue && list_log_i == '0 && unit_node |-> unit_type == SHM_NODE_R0);
+      job_unit && list_log_i == '0 && unit_node |-> unit_type == SHM_NODE_R0);
 
   // the leaves of a node reach at most one interleaver row ahead
   unit_ilv_window :
-  assert property (@(posedge clk) disable iff (!rst_ni) issue |-> 6'(k_q[3:0]) + 6'(unit_k) <= 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      job_unit |-> 6'(k_q[3:0]) + 6'(unit_k) <= 6'd32);
 `endif
 
 endmodule

@@ -76,7 +76,10 @@ a retry, a retry with an earlier result held, reset, LLR errors of the job and
 of an earlier job, start lists and list sizes that change between jobs,
 duplicates, the buffers and store entries, the list-1 rule and the field
 positions. Escalation is not built, so none of the covering tests and runs of
-findings 64 to 79 exists yet.
+findings 64 to 79 exists yet. Findings 80 and 81 were found after release 1.1,
+the first by a top-level run from a random start state and the second by
+reading the equivalence step of the layout flow against doc/layout.rst,
+section 5.
 
 2. Findings
 ===========
@@ -880,6 +883,29 @@ be wrong or a target missed, and Minor otherwise.
        or not their job ends as a hit.
      - Not yet run: escalation is not built. Planned: the hit-cycle figures of
        ``make perf`` at K 64 and K 164
+   * - 80
+     - The first job after reset punctures at K 67, E 216 and N 256 (N - E =
+       40). The lanes below the shift of its first beat take carry_q, which has
+       no reset, and a start value of -128 in bank lane 0 or 15 fires
+       sum_in_range. The lanes are punctured and read as 0, so no record is
+       wrong, but the simulation stops.
+     - Minor
+     - The lanes below the shift of a job's first beat are written as 0. The
+       assertions of every unit were read for other registers without reset
+       that a check can read before they are written, and one more was found,
+       the feed's unit checks after a job of smaller N, which now take only
+       units of the started job.
+     - ``rrec`` testbench (first job after reset with -128 in every lane of
+       carry_q), ``sclsmoke`` testbench in ``make sim-test``
+   * - 81
+     - The equivalence step of ``make pnr`` ran the check again with the RTL's
+       unknown values taken as any value after any failing exit, so a netlist
+       that the strict check proved different through such a value would be
+       reported as proved.
+     - Major
+     - The check is run again only after the strict check gave no answer, and
+       the result keeps the strict exit. The report refuses any other retry.
+     - ``make pnr``, every layout of doc/layout.rst
 
 3. Specification check
 ======================

@@ -137,15 +137,15 @@ regs        17,968    22,911   2,961      45.6%        0     0          proved
 dma         20,008    27,973   3,510      48.7%        0     0          proved (1)
 cons        22,602    25,508   3,034      42.9%        0     0          proved
 store       3,950     10,203   3,223      23.0%        0     0          proved
-rrec        119,577   136,883  18,664     42.9%        0     0          proved
+rrec        119,645   136,636  18,667     43.0%        0     0          proved
 search      90,407    127,523  17,020     48.9%        0     0          proved
-enc         123,521   150,879  20,258     44.6%        0     0          proved
+enc         124,100   148,604  20,087     44.1%        0     0          proved
 scl         267,950   340,793  43,432     45.7%        0     0          proved
 =========== ========= ======== ========== ============ ===== ========== =============
 
-(1) The strict check of dma gave no answer. Its reference holds unknown
-values (the output data of the read-alignment FIFOs), and with those taken as
-any value, as section 5 describes, the check passed.
+(1) The strict check of dma gave no answer (exit 2). Its reference holds
+unknown values (the output data of the read-alignment FIFOs), and with those
+taken as any value, as section 5 describes, the check passed.
 
 The timing results are listed in the table below, as worst slack and TNS in
 picoseconds.
@@ -157,9 +157,9 @@ regs        695.5 / 0.0      42.3 / 0.0     1,358.8 / 0.0    15.4 / 0.0
 dma         775.7 / 0.0      54.9 / 0.0     1,127.5 / 0.0    13.1 / 0.0
 cons        1,014.9 / 0.0    47.1 / 0.0     1,375.0 / 0.0    11.0 / 0.0
 store       428.7 / 0.0      56.5 / 0.0     965.8 / 0.0      15.1 / 0.0
-rrec        691.6 / 0.0      56.8 / 0.0     1,091.0 / 0.0    14.8 / 0.0
+rrec        711.0 / 0.0      51.1 / 0.0     1,106.3 / 0.0    11.7 / 0.0
 search      208.6 / 0.0      50.2 / 0.0     872.4 / 0.0      11.2 / 0.0
-enc         593.8 / 0.0      45.1 / 0.0     1,168.9 / 0.0    9.6 / 0.0
+enc         174.1 / 0.0      45.2 / 0.0     1,146.3 / 0.0    9.5 / 0.0
 scl         212.1 / 0.0      51.8 / 0.0     1,044.3 / 0.0    12.8 / 0.0
 =========== ================ ============== ================ ==============
 
@@ -167,37 +167,21 @@ The synthesis cell counts are those of the layout's own synthesis run. The
 difference to the routed count is mostly hold buffers at BC and the taps.
 
 The area and utilization of scl include its 24 macros (2,451 um2). No
-layout had an antenna violation or an open. The scl, store, search and cons
-rows are those of this revision, laid out again by ``make pnr`` (targets
-``pnr-scl``, ``pnr-store``, ``pnr-search`` and ``pnr-cons``, two cores,
-``PNR_CORES=2``), because the engine now takes the job beside a decode in the
-decode's last cycle and starts it in the next, and the store holds eight
-entries in the large build, whose entry index ``shm_pkg`` gives to the search
-and construction units as well. The engine's WC setup slack
-fell from 370.4 to 212.1 ps with the earlier start. Its synthesis took 13
-minutes, placement and routing 9 and equivalence 3 on a machine shared with
-other runs, and the flow gave one power-grid warning, that the second macro
-grid found no instance. The store's core is sized at 20% utilization and 1.8
-times as high as wide (``syn/config.mk``), so that its eight register files fit
-four to a column. The regs row is that of release 1.1 (``pnr-regs``, two
-cores), and the rrec, enc
-and dma rows those of the revisions since release 1.1 in which their RTL last
-changed (``pnr-rrec``, ``pnr-enc`` and ``pnr-dma``, three cores). The rrec and
-enc units were laid out again after both came to read the sub-block
-interleaver pattern from ``shm_pkg``, and dma with its 64-beat LLR read
-bursts, whose placement and routing took about 5 minutes and equivalence about
-7. The engine layout of release 1.0 gave 132 power-grid warnings, each a
-missing VDD via from M4 to M5 on the M5 stripe at the right core edge beside
-the right column of register files. Those of release 1.1 and of this revision
-gave none of these.
-
-The rrec and enc layouts of this revision gave the same figures as those
-before, and their synthesis the same cell counts, because only the place of
-the pattern table changed. On three cores of a machine loaded by other runs,
-rate recovery took 42 minutes of placement and routing and 6 minutes of
-equivalence, and the encoder 45 and 2 minutes. The synthesized netlist of
-each unit was also proved equal to the RTL of the revision before the change,
-by the equivalence checker through ``tools/rev_equiv.sh``.
+layout had an antenna violation or an open. Every row is of this revision,
+laid out by the layout steps of ``make pnr`` (its ``equiv.ok`` targets, three
+layouts at a time, ``PNR_CORES=3``) and reported by ``make pnr-report``. The
+eight layouts took about 23 minutes from the first synthesis to the last proof
+on a machine shared with other runs. The engine took the longest, 11 minutes
+of placement and routing. The layouts of the units whose RTL did not change
+since their last layout gave the same figures as before. Rate recovery now
+writes zeros to the punctured lanes of a job's first beat. The encoder's RTL
+did not change, but its synthesis gave 124,100 cells against 123,521 in its
+layout before ``shm_pkg`` took the eight-entry store, and its WC setup slack
+fell from 593.8 to 174.1 ps. That path was not traced. The flow gave one
+power-grid warning in the engine layout, that the second macro grid found no
+instance. The store's core is sized at 20% utilization and 1.8 times as high
+as wide (``syn/config.mk``), so that its eight register files fit four to a
+column.
 
 An earlier engine layout at a reduced size (two f/g elements per path, with
 four ``fakeregfile_128x64`` in one row at x of 50, 90, 130 and 170 um) did
@@ -232,10 +216,11 @@ like a difference.
 6. Netlist simulation
 =====================
 
-The netlist of the small build at full size (``make synth-b1``, 477,932
-cells with its 24 register-file macros) is tested in two ways by ``make pnr``,
+The netlist of the small build at full size (``make synth-b1``, 597,002
+cells with its 24 ``fakeregfile_32x46`` and 4 ``fakeregfile_128x64``
+macros) is tested in two ways by ``make pnr``,
 through the targets ``gate-reset`` and ``gate-harness``. Cell timing is not
-simulated. The register-file macros run on the model in ``dv/gate``, because
+simulated. The register-file macros run on the models in ``dv/gate``, because
 the platform gives none.
 
 ``gate-reset`` starts the netlist with every register unknown, in four
@@ -249,7 +234,8 @@ the same netlist in place of the RTL. The test decodes one search set of
 four candidates with one hidden DCI and compares every completion and hit
 record with the reference model.
 
-The results of ``make pnr`` on that netlist are listed in the table below.
+The results of ``make gate-test``, the netlist step of ``make pnr``, on this
+revision are listed in the table below.
 
 ================ ==========================================================
 Test             Result

@@ -597,13 +597,23 @@ The points p1, p2 and p3 and their metric limits are the generated settings of
 dv/model/shm_ee_settings.h, written by ``make accuracy``. Point p1 is the 1%
 block-error point of ``make accuracy`` at N = 512 (K = 64, E = 864, list 8,
 LLR scale 8), p2 is p1 plus 3 dB, and p3 is the sustained-rate mix at 6 dB and
-scale 2 (E = 108, 216 and 432, A = 40). Noise-only candidates are random bits
-through the same demodulator model at the point's SNR and scale.
+scale 2 (E = 108, 216 and 432, A = 40). Noise-only candidates are defined in
+specification section 5.6 and are drawn at the point's Es/N0 and LLR scale.
+The functional tests run at no point, and their noise-only candidates are drawn
+at 0 dB and scale 4.
 
 A figure with a numeric target fails its test when it misses, and the log then
-holds the figure and a FAIL line. A figure whose target is in parentheses is
-reported only. A known miss is listed in dv/known_failing.txt with its figure
-and reason, so that it still runs and is reported.
+holds the figure and a FAIL line that names it. A figure whose target is in
+parentheses is reported only. A known miss is listed in dv/known_failing.txt
+with its test, the build and the seeds on which it misses, the start of the
+figure's name and the reason. A failing test is reported as a known failure
+only when its run ended normally and every FAIL line of its log is the miss of
+a listed figure. Any other failure of the same test fails it, such as a record
+that differs from the model, a hidden DCI that is not found, an expired cycle
+watchdog, a crash or a time-out. The bench prints only its first twelve
+failures, so a log with twelve FAIL lines or more also fails. The rule is
+applied by dv/harness/shm_known.sh for ``make test``, ``make coverage`` and
+``make regress``.
 
 4. Model checks
 ===============
@@ -758,8 +768,9 @@ seed through ``+verilator+seed``. The harness takes it through ``--seed`` and
 A run passes under the rules of ``make test``. A run that exceeds its
 wall-clock limit (``UNIT_TIMEOUT`` for a unit testbench, ``REGRESS_TIMEOUT``
 for a top-level test) fails. Runs are queued seed by seed, and logs and
-results are kept in ``$(BUILD_DIR)/regress``. A failure of a test listed in
-dv/known_failing.txt is reported but does not fail the target. A run that
+results are kept in ``$(BUILD_DIR)/regress``. A failure that
+dv/known_failing.txt excuses under the rules of ``make test`` is reported but
+does not fail the target. A run that
 fails is added to ``REGRESS_PINNED`` in dv/regress.mk, so that ``make test``
 runs it again on its own seed (target ``pinned-seeds``), and it is listed in
 dv/known_failing.txt as ``<name>@<seed>`` until it passes.
@@ -1358,7 +1369,7 @@ The bind modules connect to internal signals by name, so the RTL is compiled
 unchanged. On seed 1 the 90 figure lines of the top-level tests and every
 top-level result were the same from the instrumented harness builds as from
 builds without coverage. A test that fails or crashes fails ``make coverage`` unless
-dv/known_failing.txt lists it, by the names that ``make test`` uses. A listed
+dv/known_failing.txt excuses it as in ``make test``. A listed
 test is reported, and its coverage file is still required.
 
 8.1 Counting

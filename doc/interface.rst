@@ -992,6 +992,16 @@ order the list is then shuffled with draws from the seed. The busy figure is
 the lower engine's count of decode cycles as a share of the cycles from the
 first decode start on either engine to the last decode end.
 
+A candidate that hides no DCI is a noise-only candidate. It carries the
+channel's noise alone at the point's Es/N0, with nothing sent. Each of its E
+LLRs is round(2sn / sigma^2) limited to [-31, 31] and coded as in section 4.2,
+where s is the point's LLR scale (section 6.6) and n is a Gaussian draw of
+variance sigma^2 = 1 / (2 Es/N0), one for each LLR. A candidate hiding a DCI
+takes the same rounding, limits and coding of 2s(x + n) / sigma^2, with x = +1
+for a code bit of 0 and -1 for a code bit of 1. Because x is absent, a
+noise-only candidate has weaker LLRs than a random codeword through the same
+channel, and its path metrics reach a metric limit later.
+
 The search mix is one search set of 48 candidates at aggregation levels 1 to
 16, with E = 108 times the level, as listed in the table below.
 
@@ -1015,7 +1025,7 @@ The set is built by the rules below.
 * Six distinct candidates of that list are drawn from the seed. The first three
   drawn hide a DCI of size 0 and the last three a DCI of size 1, each encoded
   with the set's RNTI and sent through the demodulator model at the P3 point.
-  The other candidates carry noise only at the P3 point.
+  The other candidates are noise-only candidates at the P3 point.
 * In random order the list, hidden DCIs included, is then shuffled with draws
   from the seed.
 * The E LLR bytes of each candidate are placed as in the busy test, at an offset
@@ -1532,14 +1542,15 @@ record differs between the two rules in 62 of 33,000 frames (0.19%) at K 64
 and in 124 of 33,000 (0.38%) at K 164, and in none at the P3 limit (``make
 accuracy``).
 
-The target for noise-only candidates, a mean decode time of at most 70% of
-the full decode, is judged at each point with its prescribed limit, at list 8
-and A 40, on the engine, under the fast rule by the tests perf_noise_fast_p1,
-perf_noise_fast_p2 and perf_noise_fast_p3 and under the bitwise rule by
-perf_noise_p1, perf_noise_p2 and perf_noise_p3 (``make perf``). Each rule is
-measured against its own full decode. The model's estimate from the stop bit
-and the engine schedule of the large build is given in the table below, over
-750 noise-only candidates for each E (``make accuracy``).
+The target for noise-only candidates (section 5.6), a mean decode time of at
+most 70% of the full decode, is judged at each point with its prescribed
+limit, at list 8 and A 40, on the engine, under the fast rule by the tests
+perf_noise_fast_p1, perf_noise_fast_p2 and perf_noise_fast_p3 and under the
+bitwise rule by perf_noise_p1, perf_noise_p2 and perf_noise_p3 (``make
+perf``). Each rule is measured against its own full decode. The model's
+estimate from the stop bit and the engine schedule of the large build is given
+in the table below, over 750 noise-only candidates for each E (``make
+accuracy``).
 
 ===== ============ =============== =============== =============
 Point Metric limit Decode time,    Decode time,    Decoded bits,

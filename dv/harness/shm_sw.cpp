@@ -36,10 +36,7 @@ std::vector<uint8_t> Demod::erasure(const std::vector<uint8_t>& coded, double p,
 }
 
 std::vector<uint8_t> Demod::noise(int e, uint64_t seed) const {
-  Rng rng(seed);
-  std::vector<uint8_t> bits(e);
-  for (auto& bit : bits) bit = rng.below(2);
-  return shm::bpsk_awgn_llr(bits, 0.0, seed + 17, 4.0);
+  return shm::noise_llr(e, 0.0, seed, 4.0);
 }
 
 std::vector<uint8_t> Modulator::read(uint32_t addr, int e) const {

@@ -54,8 +54,7 @@ const shm::EePoint& ee_point(const std::string& name) {
 }
 
 std::vector<uint8_t> noise_at(Rng& rng, int e, const shm::EePoint& point) {
-  const auto bits = random_bits(rng, e);
-  return shm::bpsk_awgn_llr(bits, point.snr_db, rng.next(), point.scale);
+  return shm::noise_llr(e, point.snr_db, rng.next(), point.scale);
 }
 
 uint16_t point_limit(const shm::EePoint& point, bool fast_dis) { return fast_dis ? point.limit : point.limit_fast; }

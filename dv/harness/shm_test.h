@@ -80,7 +80,7 @@ void report_figure(const std::string& name, double value, const std::string& tar
 // the generated setting of point "p1", "p2" or "p3"; an unknown name throws
 const shm::EePoint& ee_point(const std::string& name);
 
-// random bits through the demodulator model at the point's SNR and scale
+// noise-only candidate at the point's SNR and scale
 std::vector<uint8_t> noise_at(Rng& rng, int e, const shm::EePoint& point);
 
 // prescribed limit of the point under the rule that FAST_DIS selects

@@ -348,10 +348,9 @@ Observed observe_config(const Config& cfg, int frames, int noise_frames, int thr
       const auto llr  = bpsk_awgn_llr(encode_dci(a, rnti, cfg.E), cfg.snr_db, d.next(), cfg.scale);
       obs.signal[f]   = observe(llr, obs.c, rnti, cfg.list, &a);
     } else {
-      const auto bits          = random_bits(d, cfg.E);
-      const auto rnti          = static_cast<uint16_t>(d.next());
-      const auto llr           = bpsk_awgn_llr(bits, cfg.snr_db, d.next(), cfg.scale);
-      obs.noise[f - frames]    = observe(llr, obs.c, rnti, cfg.list, nullptr);
+      const auto rnti       = static_cast<uint16_t>(d.next());
+      const auto llr        = noise_llr(cfg.E, cfg.snr_db, d.next(), cfg.scale);
+      obs.noise[f - frames] = observe(llr, obs.c, rnti, cfg.list, nullptr);
     }
   });
   return obs;
@@ -738,7 +737,7 @@ NoiseChecks noise_checks(int A, int E, const Setting& point, const Setting* sett
   parallel_for(count, threads, [&](int f) {
     Draw      d(mix(salt ^ 0xE5C0E5C0ull ^ static_cast<uint64_t>(f)));
     DecodeJob job{};
-    job.llr_bytes = bpsk_awgn_llr(random_bits(d, E), point.snr_db, d.next(), point.scale);
+    job.llr_bytes = noise_llr(E, point.snr_db, d.next(), point.scale);
     job.A         = A;
     for (int t = 0; t < kRntis; ++t) job.rnti[t] = static_cast<uint16_t>(d.next());
     job.rnti_en      = static_cast<uint8_t>((1 << rntis) - 1);
@@ -863,7 +862,7 @@ PointResult settle_point(const Setting& pt, const std::vector<int>& sizes_e, int
     parallel_for(noise_frames, threads, [&](int f) {
       Draw      d(mix(salt ^ 0xA0A0ull ^ (static_cast<uint64_t>(ei) << 32) ^ static_cast<uint64_t>(f)));
       DecodeJob job{};
-      job.llr_bytes    = bpsk_awgn_llr(random_bits(d, sizes_e[ei]), pt.snr_db, d.next(), pt.scale);
+      job.llr_bytes    = noise_llr(sizes_e[ei], pt.snr_db, d.next(), pt.scale);
       job.A            = 40;
       job.rnti[0]      = static_cast<uint16_t>(d.next());
       job.rnti_en      = 1;

@@ -260,9 +260,7 @@ std::vector<Job> make_jobs(MixKind kind, int seed, int order, bool bitwise) {
       for (auto& bit : payload) bit = draw.next() & 1u;
       llrs = bpsk_awgn_llr(encode_dci(payload, rnti, cand.e), p3.snr_db, draw.next(), p3.scale);
     } else {
-      std::vector<uint8_t> bits(cand.e);
-      for (auto& bit : bits) bit = draw.next() & 1u;
-      llrs = bpsk_awgn_llr(bits, p3.snr_db, draw.next(), p3.scale);
+      llrs = noise_llr(cand.e, p3.snr_db, draw.next(), p3.scale);
     }
 
     for (size_t size = 0; size < sizes.size(); size++) {

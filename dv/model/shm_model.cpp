@@ -276,15 +276,32 @@ std::vector<double> bpsk_awgn(const std::vector<uint8_t>& bits, double snr_db, u
   return out;
 }
 
-std::vector<uint8_t> bpsk_awgn_llr(const std::vector<uint8_t>& bits, double snr_db, uint64_t seed,
-                                   double scale) {
-  const auto           llr = bpsk_awgn(bits, snr_db, seed);
-  std::vector<uint8_t> out(bits.size());
-  for (size_t i = 0; i < bits.size(); ++i) {
+namespace {
+
+std::vector<uint8_t> llr_bytes_of(const std::vector<double>& llr, double scale) {
+  std::vector<uint8_t> out(llr.size());
+  for (size_t i = 0; i < llr.size(); ++i) {
     const double q = std::clamp(std::round(scale * llr[i]), -31.0, 31.0);
     out[i]         = llr_byte(static_cast<int>(q));
   }
   return out;
+}
+
+}  // namespace
+
+std::vector<uint8_t> bpsk_awgn_llr(const std::vector<uint8_t>& bits, double snr_db, uint64_t seed,
+                                   double scale) {
+  return llr_bytes_of(bpsk_awgn(bits, snr_db, seed), scale);
+}
+
+std::vector<uint8_t> noise_llr(int e, double snr_db, uint64_t seed, double scale) {
+  Rng          rng(seed);
+  const double sigma2 = 1.0 / (2.0 * std::pow(10.0, snr_db / 10.0));
+  const double sigma  = std::sqrt(sigma2);
+
+  std::vector<double> llr(e);
+  for (auto& value : llr) value = 2.0 * sigma * rng.normal() / sigma2;
+  return llr_bytes_of(llr, scale);
 }
 
 std::vector<uint8_t> bec_llr(const std::vector<uint8_t>& bits, double erasure_p, uint64_t seed) {

@@ -195,6 +195,10 @@ std::vector<double> bpsk_awgn(const std::vector<uint8_t>& bits, double snr_db, u
 std::vector<uint8_t> bpsk_awgn_llr(const std::vector<uint8_t>& bits, double snr_db, uint64_t seed,
                                    double scale);
 
+// LLR bytes of a noise-only candidate, the channel's noise alone with nothing sent,
+// round(scale * 2n / sigma^2) clipped to [-31, 31] with n of variance sigma^2 = 1 / (2 Es/N0)
+std::vector<uint8_t> noise_llr(int e, double snr_db, uint64_t seed, double scale);
+
 // erased 0, else +/-31
 std::vector<uint8_t> bec_llr(const std::vector<uint8_t>& bits, double erasure_p, uint64_t seed);
 

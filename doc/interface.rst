@@ -1042,7 +1042,7 @@ store counts one construction for each pair of A and E in a set.
 =============================================== ========== ==========
 Resource                                        Test mix   Search mix
 =============================================== ========== ==========
-Decode, fast rule, two engines                  47.2       48.7
+Decode, fast rule, two engines                  64.8       67.9
 Construction without the store (release 1.0)    37.7       41.0
 Construction with the store                     2.4        4.5
 LLR reads, memory of the test (70% beat rate)   23.9       43.9
@@ -1126,9 +1126,28 @@ R      A job takes the LLR bytes of the other job of its candidate when that job
        N / 16 cycles
 ====== ===========================================================================
 
-The figures of ``make feed-model`` are given in the table below for the test's
-memory settings, as the lowest busy, the mean busy and the count below 92% of
-42 figures on each mix.
+The decode row above is that of the noise-only candidates defined above,
+whose fast decodes take a mean of 154.0, 51.0 and 93.0 cycles at N 128, 256
+and 512 on the test mix. The other rows do not depend on them and moved by at
+most 0.3 cycles. The lowest busy figures of ``make feed-model`` with these
+candidates are given in the table below, over 42 figures on each mix.
+
+============================================= ========== ========== ========== ==========
+Features added to release 1.1                 Test mix   Search mix Test mix,  Search mix,
+                                                                    latency    latency
+                                                                    150        150
+============================================= ========== ========== ========== ==========
+None (release 1.1)                            88.3%      78.5%      85.5%      70.5%
+G1, B64, E8 (built)                           88.7%      78.3%      89.8%      79.2%
+F32, G1, B64, E8, R (chosen for the design)   89.0%      93.1%      89.2%      90.3%
+============================================= ========== ========== ========== ==========
+
+The feed was chosen with the earlier noise-only candidates, random coded bits
+through the demodulator model, whose stronger LLRs end noise-only decodes
+sooner. The tables that follow, up to the end of this section, are the figures
+of ``make feed-model`` with those candidates, kept as the record of that
+choice, and were not run again. They give the lowest busy, the mean busy and
+the count below 92% of 42 figures on each mix at the test's memory settings.
 
 ============================================= ====================== ======================
 Features added to release 1.1                 Test mix               Search mix
@@ -1556,12 +1575,13 @@ accuracy``).
 Point Metric limit Decode time,    Decode time,    Decoded bits,
                    fast rule       bitwise rule    bitwise rule
 ===== ============ =============== =============== =============
-P1    1,098        86.9%           87.1%           94.9%
-P2    1,162        42.5%           62.0%           76.9%
-P3    40           14.9%           23.9%           32.8%
+P1    1,098        87.4%           87.2%           95.0%
+P2    1,162        53.7%           70.8%           85.6%
+P3    40           29.3%           36.2%           45.4%
 ===== ============ =============== =============== =============
 
-The estimate misses the target at P1 under both rules, which is a known issue.
+The estimate misses the target at P1 under both rules and at P2 under the
+bitwise rule, which are known issues.
 
 The single limit was compared with other rules by ``make ee-study``, with
 1,000 frames carrying a DCI and 250 noise-only frames for each point, size and
@@ -1579,15 +1599,15 @@ rule, estimated as above.
 =========================================== ======== ======== ========
 Early-exit rule                             P1       P2       P3
 =========================================== ======== ======== ========
-Every path failed (CRC exit) alone          86.4%    86.8%    81.9%
-Single limit and CRC exit                   83.0%    42.2%    14.9%
-Shape fitted to each row, CRC exit          74.9%    24.8%    14.9%
-Growth over the best window and CRC exit    79.9%    37.0%    14.9%
-Growth since the first sort and CRC exit    83.2%    34.7%    17.7%
+Every path failed (CRC exit) alone          87.8%    87.9%    82.0%
+Single limit and CRC exit                   87.8%    53.4%    17.1%
+Shape fitted to each row, CRC exit          87.3%    47.1%    17.1%
+Growth over the best window and CRC exit    87.8%    52.1%    17.2%
+Growth since the first sort and CRC exit    87.7%    39.0%    19.9%
 =========================================== ======== ======== ========
 
 No studied rule reaches 70% of the full decode at P1. The best figure there is
-74.9%, from a shape fitted to the frames it is measured on (``make
+87.3%, from a shape fitted to the frames it is measured on (``make
 ee-study``).
 
 6.7 PBCH

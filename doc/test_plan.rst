@@ -157,7 +157,9 @@ rrec         Independent model of specification section 6.2 in all three
              buffers (five large, three small), and in the small build no
              buffer held and no move. Also the cycles per job of each shape
              from an empty unit, and reset during a fill with a request
-             waiting through it
+             waiting through it. The first job after reset punctures with
+             N - E = 40 while every lane of the fill unit's carry register
+             holds -128, placed before reset ends
 cons         Every A of 1 to 140 over E from K to 8,192 against the model's
              construction, construction cycles per N, encode constructions
              with parity-check positions (K 18 to 1,023, N up to 1,024, both

@@ -761,10 +761,12 @@ elements, with the offset that gives its measured list-8 decode.
 ``make regress`` runs outside CI. It runs every unit testbench and every
 top-level test of ``make test`` on both builds with seeds 2 to 21
 (``REGRESS_SEEDS``), one run for each test, build and seed. Of the perf tests
-it runs only ``perf_busy``, ``perf_busy_lat150``, ``perf_busy_fast`` and
-``perf_busy_fast_lat150``, on the same seeds
+it runs only the busy tests (``REGRESS_PERF``: ``perf_busy``,
+``perf_busy_lat150``, ``perf_busy_fast``, ``perf_busy_fast_lat150``,
+``perf_busy_real`` and ``perf_busy_real_lat150``), on the same seeds
 (``REGRESS_PERF_SEEDS``), and prints the lowest busy figure of each test and
-build with the number of figures below 92%. A unit testbench takes its
+build with the number of figures below 92%, counting as below every figure
+that its test judged a miss. A unit testbench takes its
 seed through ``+verilator+seed``. The harness takes it through ``--seed`` and
 ``+verilator+seed``, so the stimulus and the random initial state both change.
 A run passes under the rules of ``make test``. A run that exceeds its

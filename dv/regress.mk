@@ -115,7 +115,9 @@ define regress_summary
 endef
 
 # Lowest engine busy figure of each busy test and build over its seeds and set
-# orders, and the number of figures below the sustained-rate target
+# orders, and the number of figures below the sustained-rate target. A figure
+# is printed to one decimal, so one the test judged a miss counts as below
+# even where it prints as 92.0.
 define regress_busy
 for build in $(HARNESS_BUILDS); do for test in $(REGRESS_PERF); do \
   logs=$$(ls $(foreach seed,$(REGRESS_PERF_SEEDS),$(REGRESS_DIR)/harness/$$build/$$test/seed$(seed).log) 2>/dev/null); \
@@ -123,7 +125,7 @@ for build in $(HARNESS_BUILDS); do for test in $(REGRESS_PERF); do \
     /FIGURE engine busy/ && !/, idle / { \
       for (i = 2; i <= NF; i++) if ($$i == "target") value = $$(i - 1) + 0; \
       if (!count || value < lowest) { lowest = value; where = FILENAME; sub(/.*\//, "", where); sub(/\.log$$/, "", where) } \
-      if (value < 92) below++; \
+      if (value < 92 || $$NF == "MISS") below++; \
       count++ } \
     END { if (count) printf "regress: lowest engine busy fraction, %s %s: %.1f%% (%s, %d figures, %d below 92%%)\n", \
                             test, build, lowest, where, count, below; \

@@ -127,8 +127,9 @@ Every other read, every write       256 bytes  16 beats
 
 A candidate table is read in accesses of 16 entries, so a table of 18 entries
 at an address ending in 0x030 is read as bursts of 13 and 3 beats and then one
-of 2 beats. Coded bits are written in one access per code block, and a byte
-that holds bits of both blocks is written with the second.
+of 2 beats. Coded bits are written in accesses of at most 128 bytes, counted
+from the first byte of each code block, and a byte that holds bits of both
+blocks is written with the second block.
 
 The LLR reads take the longer bursts because they alone are bound by the read
 latency. Eight 64-beat bursts in flight can hold 8 KB, where eight 16-beat bursts
